@@ -1,0 +1,366 @@
+Klatovy-LDPC design
+===================
+
+Klatovy-LDPC encodes and decodes quasi-cyclic non-binary LDPC codes over
+GF(64). Software posts 32-byte descriptors in rings in memory, the block
+fetches them through its AXI4 manager, runs each job through a fixed pipeline
+and writes the result and a completion record back to memory. The decoder is a
+layered Extended Min-Sum (EMS) decoder in its min-sum cost form, as described in
+"Optimisation des codes LDPC irréguliers et algorithmes de décodage des codes
+LDPC q-aires" (Cances, 2013), section 2.4 "Algorithme EMS dans le domaine
+logarithmique". This page gives the exact fixed-point algorithm, which the
+reference model and the RTL share bit for bit, and then the hardware that runs
+it. What is seen at the ports and registers is in the interface specification.
+
+Everything runs on one clock (450 MHz in ASAP7) with one active-low
+asynchronous reset.
+
+Block diagram
+-------------
+
+.. code-block:: text
+
+            AXI4-Lite                                   AXI4 manager (128 bit)
+                |                                               |
+            kl_regs ---- code table, ring regs, irq         kl_dma
+                |                                      /   |    |     \
+            kl_jobq ------ descriptors, completions --+    |    |      |
+                |  dispatch                                |    |      |
+        +-------+--------------------+                     |    |      |
+        |                            |                     |    |      |
+   kl_ratematch (RX: LLR fetch, de-rate-match, combine) ---+    |      |
+   kl_ratematch (TX: rate match)  <-- codeword -- kl_enc -------+      |
+        | combined LLRs                                                |
+      kl_layer  (frame memories, scheduler, writeback, syndrome) --> kl_unload
+        | 16 lanes                     ^ 16 lanes
+   kl_intrinsic -> kl_vnu -> kl_perm (x h) -> kl_cnp -> kl_perm (/ h) -+
+
+Field
+-----
+
+GF(64) is built on the primitive polynomial x^6+x+1, the one used in the
+reference document's section 1 "Corps de Galois". A symbol is a 6-bit value
+whose bit i is the coefficient of alpha^i, with alpha = x (the value 2).
+Addition is XOR. Multiplication and division go through 63-entry log and
+antilog tables: ``a * b = exp[(log a + log b) mod 63]`` for nonzero operands
+and 0 otherwise, and ``a / h = exp[(log a - log h) mod 63]`` for nonzero ``h``.
+For example alpha^6 = alpha + 1 = 3 and alpha^-1 = alpha^5 + 1 = 33.
+
+Codes
+-----
+
+A code has a base matrix of ``mb`` block rows and ``nb`` block columns with
+circulant size ``Z`` in {16, 32, 48, 64}. The codeword has ``N = nb * Z``
+symbols (N at most 384) and ``K = (nb - mb) * Z`` information symbols. Each
+nonzero base entry is a triple (column, shift, coefficient). Entry (row r,
+column c, shift s, coefficient h) connects check row ``r * Z + i`` to variable
+node (VN) ``c * Z + ((i + s) mod Z)`` with coefficient h, for i = 0 to Z-1.
+A check row's equation is ``sum over its entries of h * x_v = 0`` over GF(64).
+
+Every column has exactly two entries, in two different block rows, so a code
+has ``2 * nb`` entries. The parity part is the last ``mb`` block columns and is
+block dual-diagonal with wrap. Parity column j (0 <= j < mb-1) has entries in
+rows j and j+1, and parity column mb-1 has entries in rows mb-1 and 0. All
+parity entries have shift 0.
+
+Call ``a_j`` the coefficient of parity column j in row j, and ``b_j`` the
+coefficient in row j of the parity column to its left (parity column mb-1 for
+row 0). The commit of a code computes the row weights ``w_0 = 1`` and
+``w_(j+1) = w_j * a_j / b_(j+1)``, and the closing value
+``D = w_(mb-1) * a_(mb-1) + b_0``. A code with ``D = 0`` has a singular parity
+part and is refused. The full list of commit checks is in the interface
+specification. The code is stored exactly as written, because scaling a row
+would change which symbols win ties in the decoder.
+
+Fixed-point decoding algorithm
+------------------------------
+
+This section is the contract between the model and the RTL. All integers are
+unsigned unless said otherwise, and "saturate" means clamp to the named limit.
+
+Soft LLRs
+~~~~~~~~~
+
+The decoder sees six soft LLRs per VN, 8-bit two's complement in -127 to 127,
+with ``L > 0`` favouring bit value 0. Bit i of the VN's symbol has LLR
+``L_i``, which is codeword bit ``6v + i``. Punctured VNs have all six LLRs at
+0. Shortened VNs are known to be 0 and are pinned by the decoder, whatever
+their LLRs.
+
+Intrinsic costs
+~~~~~~~~~~~~~~~
+
+The hard decision of bit i is ``h_i = 1`` when ``L_i < 0`` and 0 otherwise.
+The intrinsic cost of symbol a is
+
+``I(a) = min(255, sum over i with a_i != h_i of |L_i|)``
+
+so the hard-decision symbol has cost 0. The hardware forms the two 3-bit half
+sums ``lo[a mod 8]`` and ``hi[a div 8]`` once per VN and adds them, which gives
+the same value.
+
+Messages
+~~~~~~~~
+
+A message is a list of n_m = 16 pairs (symbol, cost) with 16 distinct symbols,
+costs non-decreasing along the list, and ``cost[0] = 0``, plus the found count
+``F`` (1 to 16). Entries 0 to F-1 are real. Entries F to 15 are fillers, which
+carry the lowest symbols not among the real entries, in ascending order, each
+at the missing cost. The missing cost of a message is
+
+``M = min(255, cost[F-1] + offset)``
+
+where offset is the CNP offset of the job (interface specification, register
+``CNP_OFFSET``). The cost a message gives to symbol a is its pair's cost when a
+is in the list, and M otherwise.
+
+A message may instead be uniform. A uniform message gives cost 0 to every
+symbol. It stands for a check-to-variable message whose layer has not yet been
+processed for this frame.
+
+Schedule
+~~~~~~~~
+
+Decoding is layered. The layers are the block rows, processed in order 0 to
+mb-1, and one pass over all layers is one iteration. Each VN has two edges, one
+per block row that holds its column. For an edge e of VN v, the other edge of v
+is called e'. The stored check-to-variable message of every edge starts
+uniform for a new frame and becomes real when its layer is first processed.
+
+Processing layer r replaces, for every check row of the layer and every edge e
+of that row at once, the message ``R_e`` with a new one computed from the
+variable-to-check messages of the row. The variable-to-check message of edge e
+is computed from the intrinsic costs of its VN and ``R_e'``. Because the two
+edges of a VN are in different layers, no VN appears twice in a layer, and the
+rows of a layer are independent.
+
+Variable-to-check message
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For edge e of VN v:
+
+1. ``c(a) = min(255, I(a) + R_e'(a))`` for all 64 symbols, where ``R_e'(a)``
+   is the cost the other edge's message gives to a (0 when it is uniform).
+2. Sort the 64 pairs (a, c(a)) by cost and then by symbol, both ascending,
+   and keep the first 16.
+3. Subtract the first kept cost from every kept cost.
+
+The result has F = 16. For a shortened VN the message is fixed instead: symbol 0
+at cost 0 and symbols 1 to 15 at cost 255, with F = 16.
+
+Permutation
+~~~~~~~~~~~
+
+On the way to the check node every symbol of the message is multiplied by the
+edge's coefficient h. Costs and the order of the list are unchanged, so after
+the permutation equal costs need not be in ascending symbol order. On the way
+back every symbol is divided by h.
+
+Elementary check node
+~~~~~~~~~~~~~~~~~~~~~
+
+An elementary check node (ECN) takes two messages U and V (16 pairs each, all
+16 entries used as candidates, fillers included) and produces an output
+message. Candidate (i, j) has symbol ``U[i].sym XOR V[j].sym`` and cost
+``min(255, U[i].cost + V[j].cost)``.
+
+The search is a bubble check with four bubbles, after Boutillon and
+Conde-Canencia, "Bubble check: a simplified algorithm for elementary check node
+processing in extended min-sum non-binary LDPC decoders". Each bubble walks a
+fixed path of the candidate matrix.
+
+=======  ============================  =============================
+Bubble   Path                          Length
+=======  ============================  =============================
+0        (0, 0), (0, 1), ... (0, 15)   16
+1        (1, 0), (2, 0), ... (15, 0)   15
+2        (1, 1), (1, 2), ... (1, 15)   15
+3        (2, 1), (3, 1), ... (15, 1)   14
+=======  ============================  =============================
+
+The costs along each path never decrease. The ECN runs exactly N_OP = 16
+candidate cycles. In each cycle it takes the bubble whose current candidate has
+the lowest cost, and among equal costs the bubble with the lowest number, and
+advances that bubble to the next candidate on its path. A bubble at the end of
+its path is out of the race. If the taken candidate's symbol is already in the
+output, the candidate is dropped. Otherwise it is appended to the output.
+
+After 16 candidate cycles the output holds F distinct symbols (1 to 16) in the
+order they were taken, so their costs never decrease. The rest of the list is
+filled with the lowest unused symbols in ascending order at the missing cost
+``min(255, cost[F-1] + offset)``, and the found count is F. The inputs have
+``cost[0] = 0``, so the output does too.
+
+Check node
+~~~~~~~~~~
+
+A row of degree dc (3 to 12) has permuted input messages ``m_0 .. m_(dc-1)`` in
+the order of the row's entries. The check node computes 3(dc-2) ECNs forward
+and backward, writing ``ECN(U, V)`` with U the first operand:
+
+* forward: ``f_0 = m_0`` and ``f_k = ECN(f_(k-1), m_k)`` for k = 1 to dc-2;
+* backward: ``b_(dc-1) = m_(dc-1)`` and ``b_k = ECN(m_k, b_(k+1))`` for
+  k = dc-2 down to 1;
+* outputs: ``out_0 = b_1``, ``out_(dc-1) = f_(dc-2)``, and
+  ``out_k = ECN(f_(k-1), b_(k+1))`` for k = 1 to dc-2.
+
+``out_k``, divided by the coefficient of entry k, is the new ``R_e`` for the
+edge of entry k. Its found count is the ECN's, so a symbol that the truncated
+inputs could not reach gets the missing cost. This is our answer to the empty
+configuration set of the reference document's section 2.4.
+
+Decision
+~~~~~~~~
+
+At the end of every iteration the decision of VN v is the symbol with the
+lowest a-posteriori cost
+
+``P(a) = I(a) + R_A(a) + R_B(a)``
+
+summed without saturation (10 bits), where R_A and R_B are the two stored
+messages of v, with ties to the lower symbol. A shortened VN's decision is 0.
+
+Syndrome, early stop and iteration count
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After iteration k (k = 1, 2, ...) the syndrome of the decisions is computed,
+``s_r = sum over the entries of row r of h * d_v`` over GF(64), and its weight
+is the number of check rows with ``s_r != 0``. A weight of 0 ends the frame
+with status OK and iteration count k. Otherwise, if k equals the job's
+iteration limit, the frame ends with status DECODE_FAIL, iteration count k and
+that weight. No syndrome is taken before the first iteration. The output is
+the decisions of the information symbols that are not shortened.
+
+Rate matching and HARQ
+----------------------
+
+The circular buffer of a code holds the bits of every symbol except the P
+punctured symbols at the start of the codeword and the S shortened symbols at
+the end of the information part (symbols K-S to K-1), in codeword order. Its
+length is ``L = 6 * (N - P - S)`` bits. Buffer position p holds codeword bit
+``6P + p`` when ``p < 6 * (K - S - P)`` and ``6P + 6S + p`` otherwise.
+
+Redundancy version r (0 to 3) sends E bits, taken from buffer positions
+``(k0[r] + j) mod L`` for j = 0 to E-1, so E > L repeats bits. The position
+steps and wraps; no divider is used.
+
+On receive, the E input LLRs (6-bit, sign-extended) are accumulated into a
+staging buffer of L positions that starts at 0, saturating each sum at -127 and
+127 after every addition. Positions not sent stay at 0. After the whole fetch
+has succeeded, a NEW job copies the staging buffer into its HARQ slot and a
+COMBINE job adds it position by position, saturating at -127 and 127. A
+COMBINE on a slot that is not valid acts as NEW. The slot then becomes valid.
+The decoder's soft LLR of codeword bit ``6P + p`` (or ``6P + 6S + p``) is the
+slot's value at position p, and punctured symbols get 0.
+
+On transmit, the encoder's codeword is read the same way and the E bits are
+packed LSB first into bytes (bit j of the output is bit ``j mod 8`` of byte
+``j div 8``), with the unused high bits of the last byte at 0.
+
+Encoder
+-------
+
+The encoder takes K-S information symbols, inserts the S shortened zero
+symbols, and computes for each block row i and position k (0 <= k < Z) the sum
+``s_i(k)`` of ``h * x_v`` over the row's information entries. Summing the rows
+with the weights ``w_i`` cancels every parity column but the last, so
+``p_(mb-1)(k) = (sum over i of w_i * s_i(k)) / D``. Back-substitution then
+gives ``p_0 = (s_0 + b_0 * p_(mb-1)) / a_0`` and
+``p_j = (s_j + b_j * p_(j-1)) / a_j`` up to ``p_(mb-2)``. Here s_i(k) is at
+position k of the row and parity blocks have shift 0, so the parity symbol of
+column j at position k is ``p_j(k)``.
+
+Decoder microarchitecture
+-------------------------
+
+Lanes and memories
+~~~~~~~~~~~~~~~~~~
+
+kl_layer owns the frame memories. VN ``c * Z + t`` lives in bank ``t mod 16``
+at word ``(c, t div 16)``. A pass works on the 16 check rows ``16p`` to
+``16p + 15`` of one layer, and its base entry (c, s) needs VNs
+``t = (16p + l + s) mod Z`` for lanes l = 0 to 15. Z is a multiple of 16, so
+these fall in 16 different banks and lane l meets bank ``(l + s) mod 16``. One
+rotator in each direction connects banks to lanes.
+
+==================  ===========================================  ====================
+Memory              Contents                                     Size
+==================  ===========================================  ====================
+LLR context (3)     6 soft LLRs (48 bits) per VN                 3 x 18,432 bits
+Message RAM         message of each edge, halves A and B,        2 x 768 x 229 bits
+                    two decoder slots
+Decisions (2)       one symbol per VN                            2 x 2,304 bits
+Output buffer       information symbols of the unloading frame   1,920 bits
+==================  ===========================================  ====================
+
+Each VN has two edges in two different block rows. The message of the edge in
+the lower-numbered block row is kept in half A and the other in half B, at the
+same address, so a pass that works on A edges reads B and writes A, and the
+other way round. Every half of every bank then sees at most three accesses in
+a 16-cycle edge slot (the other-edge read for the message path, the write of
+the new message and the other-edge read for the decision), and each has a
+fixed time slot, so the message RAMs are single-port.
+
+No memory is cleared. A frame keeps one flag per layer that says whether the
+layer has been processed for this frame, and a message read from a layer that
+has not is passed on as uniform.
+
+Datapath units
+~~~~~~~~~~~~~~
+
+All 16 lanes run in lockstep on the same base entry, shift and coefficient, so
+one control word (``kl_lane_ctl_t``: valid, beat, edge index, row weight and a
+pass tag) travels beside the 16 lanes' data. Every unit has a fixed latency,
+given in kl_pkg, and passes the control word through with its data. The
+datapath never stalls.
+
+==============  ============================================================
+Unit            Behaviour at its ports
+==============  ============================================================
+kl_intrinsic    Takes six LLRs per lane on beat 0 of a 16-beat edge slot and
+                gives the costs of symbols 4b to 4b+3 on beat b, starting
+                ``INTR_LATENCY`` cycles after beat 0.
+kl_vnu          Message path: takes the cost beats, the other edge's message
+                with its uniform flag and the shortened flag (sampled on beat
+                0), and gives the variable-to-check message as 16 pairs, best
+                first, starting ``VNU_MSG_LATENCY`` cycles after beat 0.
+                Decision path: takes the cost beats, the new and the other
+                message and gives the decision ``VNU_DEC_LATENCY`` cycles
+                after beat 0.
+kl_perm         Multiplies the symbol of every pair by the pass coefficient
+                toward the check node and divides on the way back,
+                ``PERM_LATENCY`` cycles each way.
+kl_cnp          16 check-node processors, one row each. A pass reserves the
+                CNP before it issues and the CNP's outputs then follow a
+                fixed schedule (below).
+==============  ============================================================
+
+Check-node processor
+~~~~~~~~~~~~~~~~~~~~
+
+Each CNP has three ECN units, one for the forward chain, one for the backward
+chain and one for the merges, and a row store for three rows. An ECN unit
+works from its own two operand registers, loaded by whole-message reads from
+the row store, so the store never sits inside the bubble loop. One ECN
+operation takes ``ecn_cycles = N_OP + 3 = 19`` cycles from its operands to its
+result.
+
+The pop and replace loop is the critical path of the block. Each bubble keeps
+the cost of its current candidate and of the one after it, computed a cycle
+ahead, so the loop is a 4-way compare and a select.
+
+The row's outputs leave in descending edge order on 16-cycle boundaries. With
+cycle 0 the first input beat of a row, output k starts at
+``kl_cnp_out_start(dc, k)`` (kl_pkg), which follows from the ECN schedule:
+forward result ``f_k`` is ready at ``32 + 19k``, backward result ``b_k`` at
+``16 dc + 19 (dc - 1 - k)``, each merge starts when its operands and the merge
+unit are free, and an output starts on the first 16-cycle boundary after its
+result is ready and after the previous output. For row weight 4 the outputs
+start at 80, 96, 112 and 128 for edges 3, 2, 1 and 0.
+
+The scheduler reserves the CNP for a pass one fixed lead time before the
+pass's first input beat. The CNP accepts the reservation only when a row store
+is free and its three ECN units and its output port will be free at the times
+the new row needs them under this schedule. A row that follows a row of a
+different weight is therefore delayed at issue rather than inside the CNP, and
+every output keeps its fixed time and so its RAM time slot.

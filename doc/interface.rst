@@ -1,0 +1,338 @@
+Klatovy-LDPC interface specification
+====================================
+
+This page specifies what software and the system see of Klatovy-LDPC: the
+ports, the registers, the memory formats of descriptors, completion records,
+LLRs and output bits, and the outcome wherever two requests meet on one
+address or resource. The algorithm that the decoder runs is in the design
+document, section "Fixed-point decoding algorithm", and the rate-matching and
+HARQ rules are in its section "Rate matching and HARQ".
+
+Ports
+-----
+
+The block has one clock and one reset. Every port is synchronous to ``clk``.
+
+======================  =====  ======  ==============================================
+Port                    Dir    Width   Description
+======================  =====  ======  ==============================================
+clk                     in     1       Clock, 450 MHz in the reference flow
+rst_n                   in     1       Active-low asynchronous reset
+irq                     out    1       Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+s_axil_aw*              in     12      AXI4-Lite write address (awaddr, awprot,
+                                       awvalid, awready)
+s_axil_w*               in     32      AXI4-Lite write data (wdata, wstrb, wvalid,
+                                       wready)
+s_axil_b*               out    2       AXI4-Lite write response (bresp, bvalid,
+                                       bready)
+s_axil_ar*              in     12      AXI4-Lite read address (araddr, arprot,
+                                       arvalid, arready)
+s_axil_r*               out    32      AXI4-Lite read data (rdata, rresp, rvalid,
+                                       rready)
+m_axi_aw*               out    64      AXI4 write address (awid[3:0], awaddr[63:0],
+                                       awlen[7:0], awsize[2:0], awburst[1:0], awlock,
+                                       awcache[3:0], awprot[2:0], awvalid, awready)
+m_axi_w*                out    128     AXI4 write data (wdata[127:0], wstrb[15:0],
+                                       wlast, wvalid, wready)
+m_axi_b*                in     2       AXI4 write response (bid[3:0], bresp[1:0],
+                                       bvalid, bready)
+m_axi_ar*               out    64      AXI4 read address (arid[3:0], araddr[63:0],
+                                       arlen[7:0], arsize[2:0], arburst[1:0], arlock,
+                                       arcache[3:0], arprot[2:0], arvalid, arready)
+m_axi_r*                in     128     AXI4 read data (rid[3:0], rdata[127:0],
+                                       rresp[1:0], rlast, rvalid, rready)
+======================  =====  ======  ==============================================
+
+The AXI4 manager issues INCR bursts of 16-byte beats (``*size`` = 4) of at most
+16 beats that never cross a 4 KB boundary, with ``*lock`` = 0,
+``*cache`` = 4'b0011 and ``*prot`` = 0. It keeps at most 8 read and 4 write
+bursts outstanding. Read IDs name the client: 0 for descriptors, 1 for LLRs
+and 2 for encoder input. Write IDs are 0 for completion records, 1 for decoded
+output and 2 for encoded output. Any start address and length is allowed. The
+first and last beats of a write carry partial ``wstrb``. The manager never
+waits on a client once a burst is issued, so ``rready`` is high whenever
+``rvalid`` is, and ``wvalid`` stays high from the first to the last beat of a
+burst.
+
+The register interface accepts AW, W and AR independently and answers OKAY to
+every access inside the 4 KB window. An access to an undefined address reads
+0 and ignores writes. ``wstrb`` is honoured per byte.
+
+Reset
+-----
+
+``rst_n`` resets every control register and state machine. After reset the
+rings are disabled, every code and every HARQ slot is invalid, and no job is
+in the block. Memory contents are never relied on. While ``rst_n`` is low and
+for two cycles after it rises the block asserts no ``ready`` or ``valid`` on
+any port, so a transfer offered in the first cycle after reset waits and is
+then accepted normally. The registers then read their reset values.
+
+An AXI manager cannot drop bursts that a memory has accepted, so ``rst_n``
+must reset the block's AXI peers with it. Software that wants to reset the
+block alone first clears every ring's ENABLE bit, waits until STATUS.IDLE is
+1, and then asserts reset. IDLE is 1 only when no job is in the block and no
+AXI transaction is outstanding.
+
+Registers
+---------
+
+All registers are 32 bits wide. Reserved bits read 0. RW registers read back
+what was written unless a note says otherwise.
+
+=========  ===============  ====  =======================  ===================================================
+Offset     Name             Type  Reset                    Fields
+=========  ===============  ====  =======================  ===================================================
+0x000      ID               RO    0x4B4C0100               [31:16] 0x4B4C, [15:8] major 1, [7:0] minor 0
+0x004      STATUS           RO    0x00000001               [0] IDLE
+0x008      DEF_ITER         RW    10                       [4:0] default iteration limit
+0x00C      CNP_OFFSET       RW    see below                [7:0] offset of the missing cost
+0x010      IRQ_STATUS       W1C   0                        [0] CPL, [1] CPL_WRITE_ERR, [2] DESC_ERR
+0x014      IRQ_ENABLE       RW    0                        [2:0] enable per IRQ_STATUS bit
+0x018      IRQ_COALESCE     RW    0x00000001               [7:0] COUNT, [31:16] TIMER
+0x01C      ABORT            WO    --                       [15:0] TAG
+0x020      FLUSH            WO    --                       [3:0] ring mask
+0x024      SLOT_INVALIDATE  WO    --                       [4:0] HARQ slot
+0x028      SLOT_VALID       RO    0                        [31:0] valid bit per HARQ slot
+0x02C      CODE_VALID       RO    0                        [15:0] valid bit per code
+0x040      CODE_SEL         RW    0                        [3:0] code under edit
+0x044      CODE_DIM         RW    0                        [6:0] Z, [12:8] nb, [19:16] mb
+0x048      CODE_RM          RW    0                        [8:0] P, [24:16] S
+0x04C      CODE_K0_01       RW    0                        [11:0] k0[0], [27:16] k0[1]
+0x050      CODE_K0_23       RW    0                        [11:0] k0[2], [27:16] k0[3]
+0x054      CODE_CTRL        WO    --                       [0] COMMIT, [1] INVALIDATE
+0x058      CODE_STATUS      RO    0                        [0] VALID, [1] BUSY, [7:4] REASON
+0x100+4e   CODE_ENTRY[e]    RW    0                        [3:0] row, [12:8] column, [21:16] shift,
+                                                           [29:24] coefficient (e = 0 to 47)
+0x200+32r  RING_BASE_LO[r]  RW    0                        [31:5] ring base address bits 31:5
+0x204+32r  RING_BASE_HI[r]  RW    0                        [31:0] ring base address bits 63:32
+0x208+32r  RING_SIZE[r]     RW    1                        [3:0] log2 of the number of entries, 1 to 15
+0x20C+32r  RING_HEAD[r]     RW    0                        [14:0] producer index, written by software
+0x210+32r  RING_TAIL[r]     RO    0                        [14:0] consumer index, advanced by the block
+0x214+32r  RING_CTRL[r]     RW    0                        [0] ENABLE
+0x280      CPL_BASE_LO      RW    0                        [31:4] completion ring base bits 31:4
+0x284      CPL_BASE_HI      RW    0                        [31:0] completion ring base bits 63:32
+0x288      CPL_SIZE         RW    1                        [3:0] log2 of the number of entries, 1 to 15
+0x28C      CPL_HEAD         RO    0                        [14:0] producer index, advanced by the block
+0x290      CPL_TAIL         RW    0                        [14:0] consumer index, written by software
+0x294      CPL_CTRL         RW    0                        [0] ENABLE
+=========  ===============  ====  =======================  ===================================================
+
+The reset value of CNP_OFFSET is the offset chosen by the accuracy study, 12.
+DEF_ITER ignores a write outside 1 to 30. The rings are numbered 0 to 3, and
+ring 0 has the highest priority.
+
+Rings
+~~~~~
+
+A submission ring is an array of ``2^RING_SIZE`` descriptors of 32 bytes at
+RING_BASE. Software writes descriptors at RING_HEAD and then advances
+RING_HEAD modulo the ring size. The ring is empty when RING_HEAD equals
+RING_TAIL, so software keeps at most ``2^RING_SIZE - 1`` descriptors posted.
+The block reads the descriptor at RING_TAIL of the highest-priority ring that
+is enabled, non-empty and not blocked, and advances RING_TAIL once the
+descriptor has been read into its job table, or once it has completed as
+flushed or with a descriptor read error. Software may reuse an entry as soon
+as RING_TAIL has passed it. RING_BASE and RING_SIZE can be written only while
+ENABLE is 0, and a write to RING_SIZE sets RING_HEAD and RING_TAIL to 0.
+Writes to them while ENABLE is 1 are ignored.
+
+The completion ring is an array of ``2^CPL_SIZE`` records of 16 bytes at
+CPL_BASE. The block writes each record at CPL_HEAD and advances CPL_HEAD only
+after the record's write response, so a record below CPL_HEAD is always in
+memory. The ring is full when CPL_HEAD + 1 equals CPL_TAIL modulo its size,
+and while it is full or disabled completions wait and the pipeline stalls
+behind them. Nothing is dropped. Each record carries a phase bit, which is 1
+on the first lap of the ring after reset or a write to CPL_SIZE and toggles on
+every wrap, so software can also poll memory.
+
+Interrupts
+~~~~~~~~~~
+
+IRQ_STATUS.CPL is set by the coalescing logic. It counts the completion
+records written since CPL was last set. CPL is set when the count reaches
+COUNT (0 acts as 1), or when TIMER is not 0 and TIMER cycles have passed since
+the first record of the count was written. Setting CPL clears the count.
+CPL_WRITE_ERR is set when a completion record's write gets an error response.
+That ring still advances. DESC_ERR is set when a descriptor read fails. A bit
+that hardware sets in the same cycle as software clears it stays set.
+
+Code table
+~~~~~~~~~~
+
+The code table has 16 entries. Software selects one with CODE_SEL, writes its
+dimensions, rate-matching parameters and its ``2 * nb`` base entries ordered by
+row and then column, and writes CODE_CTRL.COMMIT. CODE_DIM, CODE_RM,
+CODE_K0_* and CODE_ENTRY read and write the selected code. While the selected
+code is valid these writes are ignored.
+
+The commit runs a sequential check of the code and sets CODE_STATUS.BUSY
+while it runs (at most a few hundred cycles). It then either marks the code
+valid with REASON 0 or leaves it invalid with the first failing reason below.
+The commit also computes the encoder's row weights and closing value (design
+document, section "Codes").
+
+======  =============  =========================================================
+Reason  Name           Refused when
+======  =============  =========================================================
+1       DIMENSIONS     Z is not 16, 32, 48 or 64, mb < 2, mb >= nb, nb > 24,
+                       mb > 12, N > 384, or the rate (nb - mb) / nb is outside
+                       1/3 to 5/6
+2       ORDER          the entries are not in non-decreasing (row, column)
+                       order, or a row >= mb or a column >= nb
+3       SAME_ROW       the two entries of a column share a block row
+4       COLUMN_WEIGHT  a column does not have exactly two entries
+5       ROW_WEIGHT     a row weight is outside 3 to 12
+6       ENTRY          a coefficient is 0 or a shift is >= Z
+7       PARITY         the parity part is not block dual-diagonal with wrap, or
+                       a parity shift is not 0
+8       SINGULAR       the closing value D is 0
+9       RATE_MATCH     P + S >= K, or some k0[r] >= L
+10      BUSY           COMMIT was written while the code is valid or a commit
+                       is running
+======  =============  =========================================================
+
+A valid code cannot be rewritten. CODE_CTRL.INVALIDATE clears CODE_VALID at
+once, so descriptors read after the write complete with BAD_CODE. The entry
+stays BUSY and read-only until no job in the block uses it.
+
+Descriptor
+----------
+
+A descriptor is 32 bytes, little-endian.
+
+=======  ======  =============================================================
+Bytes    Bits    Field
+=======  ======  =============================================================
+0-3      15:0    TAG, returned in the completion record
+0-3      17:16   OP: 0 decode, 1 encode
+0-3      21:18   CODE: code-table index
+0-3      23:22   RV: redundancy version
+0-3      28:24   SLOT: HARQ slot (decode)
+0-3      29      COMBINE: 0 NEW, 1 COMBINE (decode)
+4-7      4:0     ITER: iteration limit 1 to 30, 0 uses DEF_ITER (decode)
+4-7      31:16   E: number of rate-matched bits, 1 to 9,216
+8-15     63:0    IN_ADDR: input byte address
+16-23    63:0    OUT_ADDR: output byte address
+24-31    --      reserved
+=======  ======  =============================================================
+
+Reserved fields are ignored. A descriptor with OP above 1, ITER above 30, or
+E of 0 or above 9,216 completes at once with BAD_DESC, and one whose code is
+not valid completes with BAD_CODE. Neither reads any data.
+
+A decode job reads E bytes of LLRs at IN_ADDR and writes
+``ceil(6 (K - S) / 8)`` bytes of information bits at OUT_ADDR. An encode job
+reads ``ceil(6 (K - S) / 8)`` bytes of information bits at IN_ADDR and writes
+``ceil(E / 8)`` bytes of rate-matched bits at OUT_ADDR.
+
+Completion record
+-----------------
+
+=======  ======  =============================================================
+Bytes    Bits    Field
+=======  ======  =============================================================
+0-3      15:0    TAG of the descriptor (0 after a descriptor read error)
+0-3      17:16   RING
+0-3      18      COMBINED: this job's LLRs were written into its HARQ slot
+0-3      31:24   STATUS
+4-7      15:0    INDEX: the descriptor's position in its ring
+4-7      20:16   ITERATIONS (decode jobs that ran, else 0)
+8-11     15:0    SYNDROME_WEIGHT (decode jobs that ran, else 0)
+12-15    31      PHASE
+=======  ======  =============================================================
+
+COMBINED is set for every status once the staging buffer has been copied or
+added into the slot, so software that reposts an aborted COMBINE knows whether
+its LLRs are already in the slot.
+
+======  ============  ============================================================
+Status  Name          Meaning
+======  ============  ============================================================
+0       OK            decode converged (syndrome weight 0) or encode done
+1       DECODE_FAIL   iteration limit reached with a nonzero syndrome, output
+                      written
+2       BAD_DESC      a descriptor field is out of range
+3       BAD_CODE      the code is not valid
+4       DESC_ERR      the descriptor read got an error response
+5       READ_ERR      the LLR or information-bit read got an error response
+6       WRITE_ERR     the output write got an error response
+7       ABORTED       aborted by tag
+8       FLUSHED       flushed from its ring without being processed
+======  ============  ============================================================
+
+Data formats
+------------
+
+Input LLRs are one byte each, a 6-bit two's complement value in bits 5:0, with
+bits 7:6 ignored. Positive values favour bit 0. Byte j of the input is the
+j-th rate-matched bit of the redundancy version.
+
+Information bits, decoded or to be encoded, are packed LSB first: bit
+``6v + i`` of the stream, which is bit ``(6v + i) mod 8`` of byte
+``(6v + i) div 8``, is bit i of information symbol v, for v = 0 to K-S-1.
+Unused bits of the last byte are written as 0 and ignored on input.
+
+Rate-matched output bits are packed the same way, bit j of the stream being
+the j-th bit sent.
+
+Job flow
+--------
+
+A decode job needs a free LLR context and a HARQ slot that no other job
+holds. If its slot is held, its ring waits at its head and the other rings go
+on. The LLRs are fetched and de-rate-matched into a staging buffer. Only after
+the whole fetch has succeeded is the staging buffer copied (NEW) or added
+(COMBINE) into the slot. The slot is released when that ends, and the job
+then waits for one of the two decoder slots. After decoding, the information
+symbols are copied to the output buffer, the context is freed, the bytes are
+written and then the completion record. An encode job needs the encoder.
+
+Every descriptor produces exactly one completion record, in completion order,
+which is not submission order.
+
+Ordering and races
+------------------
+
+====================================================  ===================================================
+Case                                                  Outcome
+====================================================  ===================================================
+Two descriptors on one HARQ slot, one ring            The second is dispatched only after the first has
+                                                      released the slot, so it combines on top of it
+Two descriptors on one HARQ slot, different rings     Each is serialized as above, in the order they were
+                                                      read, which is free. Software that needs an order
+                                                      posts them on one ring
+NEW job that releases its slot without combining      Clears the slot's valid bit, so a COMBINE behind it
+(read error or abort during its fetch)                acts as NEW
+NEW job aborted while waiting for its slot            Takes its turn for the slot, clears its valid bit,
+                                                      and completes ABORTED
+Descriptor read error                                 Completes DESC_ERR with RING and INDEX, sets
+                                                      IRQ_STATUS.DESC_ERR and clears that ring's ENABLE,
+                                                      so nothing behind it runs until software re-enables
+Read error during an LLR fetch                        Outstanding bursts drain, the slot is untouched
+                                                      (a NEW clears its valid bit), READ_ERR
+Write error on output                                 WRITE_ERR
+Write error on a completion record                    CPL_WRITE_ERR is set and the ring advances
+Abort of a job not yet dispatched                     ABORTED
+Abort during the LLR fetch                            Reads stop, the fetch drains, ABORTED with the slot
+                                                      untouched, unless combining has begun, which
+                                                      finishes first (COMBINED = 1)
+Abort of a job waiting for or in a decoder slot       Passes in flight drain, no output, ABORTED,
+                                                      COMBINED = 1
+Abort of a job that is unloading or encoding          No effect, the job completes normally
+Abort racing a completion                             If the record's write has started, the abort has no
+                                                      effect. Exactly one record is written either way
+Abort with a tag that matches no job                  No effect. Descriptors read later are not affected
+Flush of a ring                                       Every descriptor from RING_TAIL to RING_HEAD at the
+                                                      time of the write completes FLUSHED. A descriptor
+                                                      whose read was already issued runs normally
+RING_HEAD write during a descriptor fetch             The new value counts from the next cycle. No
+                                                      descriptor is read twice or skipped
+Register read and write in the same cycle             The read returns the value before the write
+W1C clear and hardware set of one bit in one cycle    The bit stays set
+SLOT_INVALIDATE while a job holds the slot            Applied when the job releases the slot
+INVALIDATE of a code that jobs use                    New descriptors get BAD_CODE at once, running jobs
+                                                      finish, BUSY until the last one completes
+COMMIT while valid or while a commit runs             Refused with REASON 10, the code is unchanged
+Completion ring full or disabled                      Completions wait, nothing is dropped
+====================================================  ===================================================
