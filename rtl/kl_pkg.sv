@@ -86,7 +86,7 @@ package kl_pkg;
   localparam int unsigned MAX_NB = KL_CFG.max_nb;
   localparam int unsigned MAX_MB = KL_CFG.max_mb;
   localparam int unsigned MAX_N = KL_CFG.max_n;
-  localparam int unsigned MAX_K = MAX_N - 2 * KL_CFG.max_z;
+  localparam int unsigned MAX_K = 5 * MAX_N / 6;
   localparam int unsigned MAX_ENTRIES = 2 * MAX_NB;
   localparam int unsigned MAX_RW = KL_CFG.max_row_weight;
   localparam int unsigned CODES = KL_CFG.codes;

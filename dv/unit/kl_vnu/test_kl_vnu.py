@@ -1,0 +1,424 @@
+# Testbench of kl_vnu, message and decision paths against the model
+import os
+import random
+from pathlib import Path
+
+import cocotb
+import numpy as np
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+import kl_sim
+from klmodel import ems
+
+CLK_NS = 10
+LANES = 16
+BEATS = 16
+N_M = 16
+Q = 64
+MSG_LATENCY = 24
+DEC_LATENCY = 24
+PAIR_BITS = 14
+MSG_BITS = N_M * PAIR_BITS + 5
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[2]
+BUILD = REPO / "build" / "dv" / "kl_vnu"
+SOURCES = ["rtl/kl_vnu.f"]
+
+
+def seed():
+    return int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+
+
+def pack_ctl(valid, beat, edge_idx=0, dc=0, tag=0):
+    return (int(valid) << 16) | (beat << 12) | (edge_idx << 8) | (dc << 4) | tag
+
+
+def ctl_valid(word):
+    return (word >> 16) & 1
+
+
+def ctl_beat(word):
+    return (word >> 12) & 0xF
+
+
+def pack_costs(costs):
+    """costs: (16, 4) -> kl_lane_costs_t."""
+    word = 0
+    for lane in range(LANES):
+        for j in range(4):
+            word |= int(costs[lane][j]) << ((lane * 4 + j) * 8)
+    return word
+
+
+def pack_msgs(sym, cost, found):
+    """sym, cost: (16, 16), found: (16,) -> kl_msg_t [LANES-1:0]."""
+    word = 0
+    for lane in range(LANES):
+        msg = int(found[lane])
+        for entry in range(N_M):
+            msg |= ((int(sym[lane][entry]) << 8) | int(cost[lane][entry])) << (5 + entry * PAIR_BITS)
+        word |= msg << (lane * MSG_BITS)
+    return word
+
+
+def pack_bits(flags):
+    return sum(int(bool(flag)) << lane for lane, flag in enumerate(flags))
+
+
+def unpack_pairs(word):
+    pairs = [(word >> (lane * PAIR_BITS)) & 0x3FFF for lane in range(LANES)]
+    return [pair >> 8 for pair in pairs], [pair & 0xFF for pair in pairs]
+
+
+def unpack_syms(word):
+    return [(word >> (lane * 6)) & 0x3F for lane in range(LANES)]
+
+
+# stimulus
+
+
+def stored_message(rng, offset, found=None):
+    """A check-to-variable message as the check node leaves it: found real entries
+    with distinct symbols, costs from 0 up, then fillers at the missing cost."""
+    if found is None:
+        found = 16 if rng.random() < 0.6 else rng.randrange(1, 17)
+    real = rng.sample(range(Q), found)
+    costs = sorted([0] + [rng.choice((rng.randrange(256), rng.randrange(40))) for _ in range(found - 1)])
+    fillers = [symbol for symbol in range(Q) if symbol not in real][: N_M - found]
+    sym = np.array(real + fillers)
+    cost = np.array(costs + [0] * (N_M - found))
+    missing = ems.missing_cost(cost, found, offset)
+    cost[found:] = missing
+    return sym, cost, found
+
+
+def messages(rng, offset, found=None):
+    parts = [stored_message(rng, offset, found) for _ in range(LANES)]
+    return (
+        np.array([part[0] for part in parts]),
+        np.array([part[1] for part in parts]),
+        np.array([part[2] for part in parts]),
+    )
+
+
+def intrinsic_costs(rng, kind=None):
+    kind = kind or rng.choice(("llr", "llr", "weak", "random", "flat"))
+    if kind == "llr":
+        llr = np.array([[rng.randint(-127, 127) for _ in range(6)] for _ in range(LANES)])
+        return ems.intrinsic(llr)
+    if kind == "weak":
+        llr = np.array([[rng.randint(-4, 4) for _ in range(6)] for _ in range(LANES)])
+        return ems.intrinsic(llr)
+    if kind == "random":
+        return np.array([[rng.randrange(256) for _ in range(Q)] for _ in range(LANES)])
+    return np.full((LANES, Q), rng.choice((0, 7, 255)))
+
+
+def msg_slot(rng, icost=None, uniform=None, shorten=None, offset=None, found=None):
+    offset = rng.randrange(256) if offset is None else offset
+    sym, cost, fnd = messages(rng, offset, found)
+    return {
+        "icost": intrinsic_costs(rng) if icost is None else icost,
+        "sym": sym,
+        "cost": cost,
+        "found": fnd,
+        "uniform": np.array([rng.random() < 0.2 for _ in range(LANES)]) if uniform is None else uniform,
+        "shorten": np.array([rng.random() < 0.1 for _ in range(LANES)]) if shorten is None else shorten,
+        "offset": offset,
+    }
+
+
+def dec_slot(rng, icost=None, uniform=None, shorten=None, offset=None, found=None):
+    slot = msg_slot(rng, icost, uniform, shorten, offset, found)
+    new_sym, new_cost, new_found = messages(rng, slot["offset"], found)
+    slot.update({"new_sym": new_sym, "new_cost": new_cost, "new_found": new_found})
+    return slot
+
+
+def expected_message(slot):
+    sym, cost, found = ems.vn_message(
+        slot["icost"], slot["sym"], slot["cost"], slot["found"], slot["uniform"], slot["shorten"], slot["offset"]
+    )
+    assert (found == N_M).all()
+    return sym, cost
+
+
+def expected_decision(slot):
+    return ems.decision(
+        slot["icost"],
+        slot["new_sym"],
+        slot["new_cost"],
+        slot["new_found"],
+        np.zeros(LANES, dtype=bool),
+        slot["sym"],
+        slot["cost"],
+        slot["found"],
+        slot["uniform"],
+        slot["shorten"],
+        slot["offset"],
+    )
+
+
+# driver
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
+    dut.rst_n.value = 0
+    for name in (
+        "msg_in_ctl", "msg_in_cost", "msg_in_other", "msg_in_uniform", "msg_in_shorten", "msg_in_offset",
+        "dec_in_ctl", "dec_in_cost", "dec_in_new", "dec_in_other", "dec_in_uniform", "dec_in_shorten", "dec_in_offset",
+    ):
+        getattr(dut, name).value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
+def schedule(count, rng, gap_chance):
+    steps = []
+    for index in range(count):
+        if index and rng.random() < gap_chance:
+            steps += [None] * rng.randrange(1, 20)
+        steps += [(index, beat) for beat in range(BEATS)]
+    return steps
+
+
+def noise(rng, bits):
+    return rng.getrandbits(bits)
+
+
+def drive_msg(dut, slots, step, rng):
+    if step is None:
+        ctl = pack_ctl(0, rng.randrange(BEATS), rng.randrange(16), rng.randrange(16), rng.randrange(16))
+        dut.msg_in_ctl.value = ctl
+        dut.msg_in_cost.value = noise(rng, LANES * 32)
+        return ctl
+    index, beat = step
+    slot = slots[index]
+    ctl = pack_ctl(1, beat, index % 13, 3 + index % 10, index % 16)
+    dut.msg_in_ctl.value = ctl
+    dut.msg_in_cost.value = pack_costs(slot["icost"][:, 4 * beat : 4 * beat + 4])
+    if beat == 0:
+        dut.msg_in_other.value = pack_msgs(slot["sym"], slot["cost"], slot["found"])
+        dut.msg_in_uniform.value = pack_bits(slot["uniform"])
+        dut.msg_in_shorten.value = pack_bits(slot["shorten"])
+        dut.msg_in_offset.value = slot["offset"]
+    elif beat == 1:
+        # the beat-0 inputs are only sampled on beat 0
+        dut.msg_in_other.value = noise(rng, LANES * MSG_BITS)
+        dut.msg_in_uniform.value = noise(rng, LANES)
+        dut.msg_in_shorten.value = noise(rng, LANES)
+        dut.msg_in_offset.value = noise(rng, 8)
+    return ctl
+
+
+def drive_dec(dut, slots, step, rng):
+    if step is None:
+        ctl = pack_ctl(0, rng.randrange(BEATS), rng.randrange(16), rng.randrange(16), rng.randrange(16))
+        dut.dec_in_ctl.value = ctl
+        dut.dec_in_cost.value = noise(rng, LANES * 32)
+        return ctl
+    index, beat = step
+    slot = slots[index]
+    ctl = pack_ctl(1, beat, index % 13, 3 + index % 10, (index * 7) % 16)
+    dut.dec_in_ctl.value = ctl
+    dut.dec_in_cost.value = pack_costs(slot["icost"][:, 4 * beat : 4 * beat + 4])
+    if beat == 0:
+        dut.dec_in_new.value = pack_msgs(slot["new_sym"], slot["new_cost"], slot["new_found"])
+        dut.dec_in_other.value = pack_msgs(slot["sym"], slot["cost"], slot["found"])
+        dut.dec_in_uniform.value = pack_bits(slot["uniform"])
+        dut.dec_in_shorten.value = pack_bits(slot["shorten"])
+        dut.dec_in_offset.value = slot["offset"]
+    elif beat == 1:
+        dut.dec_in_new.value = noise(rng, LANES * MSG_BITS)
+        dut.dec_in_other.value = noise(rng, LANES * MSG_BITS)
+        dut.dec_in_uniform.value = noise(rng, LANES)
+        dut.dec_in_shorten.value = noise(rng, LANES)
+        dut.dec_in_offset.value = noise(rng, 8)
+    return ctl
+
+
+async def run_slots(dut, rng, msg_slots=(), dec_slots=(), gap_chance=0.0):
+    """Drive both paths at once and check every output against the model."""
+    msg_steps = schedule(len(msg_slots), rng, gap_chance)
+    dec_steps = schedule(len(dec_slots), rng, gap_chance)
+    cycles = max(len(msg_steps), len(dec_steps)) + max(MSG_LATENCY, DEC_LATENCY) + 2
+
+    msg_driven, msg_seen, dec_driven, dec_seen = [], [], [], []
+    msg_out = [[None] * BEATS for _ in msg_slots]
+    dec_out = [None for _ in dec_slots]
+    msg_index = -1
+    dec_index = -1
+    for cycle in range(cycles):
+        await FallingEdge(dut.clk)
+
+        # outputs of this cycle
+        ctl = int(dut.msg_out_ctl.value)
+        msg_seen.append(ctl)
+        if ctl_valid(ctl):
+            msg_index += ctl_beat(ctl) == 0
+            msg_out[msg_index][ctl_beat(ctl)] = unpack_pairs(int(dut.msg_out_pair.value))
+        ctl = int(dut.dec_out_ctl.value)
+        dec_seen.append(ctl)
+        if ctl_valid(ctl):
+            dec_index += 1
+            dec_out[dec_index] = unpack_syms(int(dut.dec_out_sym.value))
+
+        # inputs of this cycle
+        step = msg_steps[cycle] if cycle < len(msg_steps) else None
+        msg_driven.append(drive_msg(dut, msg_slots, step, rng))
+        step = dec_steps[cycle] if cycle < len(dec_steps) else None
+        dec_driven.append(drive_dec(dut, dec_slots, step, rng))
+
+    # control words, delayed exactly
+    for cycle in range(MSG_LATENCY, cycles):
+        assert msg_seen[cycle] == msg_driven[cycle - MSG_LATENCY], f"cycle {cycle}: msg_out_ctl {msg_seen[cycle]:#x}"
+    for cycle in range(DEC_LATENCY, cycles):
+        expected = decision_ctl(dec_driven[cycle - DEC_LATENCY])
+        assert dec_seen[cycle] == expected, f"cycle {cycle}: dec_out_ctl {dec_seen[cycle]:#x}, expected {expected:#x}"
+
+    # data
+    for index, slot in enumerate(msg_slots):
+        sym, cost = expected_message(slot)
+        for lane in range(LANES):
+            got_sym = [msg_out[index][beat][0][lane] for beat in range(BEATS)]
+            got_cost = [msg_out[index][beat][1][lane] for beat in range(BEATS)]
+            assert got_sym == sym[lane].tolist() and got_cost == cost[lane].tolist(), (
+                f"message {index} lane {lane}: uniform {slot['uniform'][lane]} shorten {slot['shorten'][lane]} "
+                f"offset {slot['offset']} found {slot['found'][lane]}\n"
+                f"  got      {list(zip(got_sym, got_cost))}\n  expected {list(zip(sym[lane].tolist(), cost[lane].tolist()))}"
+            )
+    for index, slot in enumerate(dec_slots):
+        expected = expected_decision(slot)
+        assert dec_out[index] == expected.tolist(), (
+            f"decision {index}: got {dec_out[index]}, expected {expected.tolist()}"
+        )
+    return len(msg_slots), len(dec_slots)
+
+
+def decision_ctl(ctl):
+    """The decision path's control word: valid on beat 0 alone."""
+    if ctl_valid(ctl) and ctl_beat(ctl) == 0:
+        return ctl
+    return ctl & ~(1 << 16)
+
+
+# tests
+
+
+@cocotb.test(timeout_time=12000 * CLK_NS, timeout_unit="ns")
+async def random_messages(dut):
+    rng = random.Random(seed())
+    await start(dut)
+    msg = [msg_slot(rng) for _ in range(150)]
+    dec = [dec_slot(rng) for _ in range(150)]
+    await run_slots(dut, rng, msg, dec, gap_chance=0.3)
+
+
+@cocotb.test(timeout_time=6000 * CLK_NS, timeout_unit="ns")
+async def back_to_back(dut):
+    rng = random.Random(seed() + 1)
+    await start(dut)
+    msg = [msg_slot(rng) for _ in range(200)]
+    dec = [dec_slot(rng) for _ in range(200)]
+    await run_slots(dut, rng, msg, dec, gap_chance=0.0)
+
+
+@cocotb.test(timeout_time=3000 * CLK_NS, timeout_unit="ns")
+async def short_found_counts(dut):
+    rng = random.Random(seed() + 2)
+    await start(dut)
+    no = np.zeros(LANES, dtype=bool)
+    msg = [msg_slot(rng, uniform=no, shorten=no, found=found) for found in (1, 1, 2, 3, 4, 5, 8, 15) for _ in range(4)]
+    dec = [dec_slot(rng, shorten=no, found=found) for found in (1, 1, 2, 3, 4, 5, 8, 15) for _ in range(4)]
+    await run_slots(dut, rng, msg, dec)
+
+
+@cocotb.test(timeout_time=2000 * CLK_NS, timeout_unit="ns")
+async def uniform_first_iteration(dut):
+    """A uniform message gives 0 to every symbol: an offset far above the spread of
+    the intrinsic costs must not show up as missing costs."""
+    rng = random.Random(seed() + 3)
+    await start(dut)
+    yes = np.ones(LANES, dtype=bool)
+    no = np.zeros(LANES, dtype=bool)
+    msg = []
+    for offset in (200, 255, 120, 64):
+        for _ in range(4):
+            slot = msg_slot(rng, icost=intrinsic_costs(rng, "weak"), uniform=yes, shorten=no, offset=offset)
+            msg.append(slot)
+            # the case tells the two apart: a list of 16 symbols at cost 0 would price every other symbol at the offset
+            as_list = ems.vn_message(
+                slot["icost"], np.tile(np.arange(N_M), (LANES, 1)), np.zeros((LANES, N_M), dtype=np.int64),
+                np.full(LANES, N_M), no, no, offset,
+            )
+            assert not np.array_equal(as_list[0], expected_message(slot)[0])
+    dec = [dec_slot(rng, icost=intrinsic_costs(rng, "weak"), uniform=yes, shorten=no, offset=200) for _ in range(16)]
+    await run_slots(dut, rng, msg, dec)
+
+
+@cocotb.test(timeout_time=2000 * CLK_NS, timeout_unit="ns")
+async def shortened(dut):
+    rng = random.Random(seed() + 4)
+    await start(dut)
+    yes = np.ones(LANES, dtype=bool)
+    msg = [msg_slot(rng, shorten=yes) for _ in range(4)]
+    msg += [msg_slot(rng, shorten=np.array([lane % 2 == 1 for lane in range(LANES)])) for _ in range(4)]
+    dec = [dec_slot(rng, shorten=yes) for _ in range(4)]
+    dec += [dec_slot(rng, shorten=np.array([lane % 3 == 0 for lane in range(LANES)])) for _ in range(4)]
+    await run_slots(dut, rng, msg, dec)
+
+
+@cocotb.test(timeout_time=2000 * CLK_NS, timeout_unit="ns")
+async def ties(dut):
+    rng = random.Random(seed() + 5)
+    await start(dut)
+    yes = np.ones(LANES, dtype=bool)
+    no = np.zeros(LANES, dtype=bool)
+    flat0 = np.zeros((LANES, Q), dtype=np.int64)
+    flat255 = np.full((LANES, Q), 255)
+    msg = [
+        msg_slot(rng, icost=flat0, uniform=yes, shorten=no),
+        msg_slot(rng, icost=flat255, uniform=no, shorten=no, offset=255),
+        msg_slot(rng, icost=flat255, uniform=yes, shorten=no),
+        msg_slot(rng, icost=np.array([[rng.choice((3, 4)) for _ in range(Q)] for _ in range(LANES)]), shorten=no),
+    ]
+    dec = [
+        dec_slot(rng, icost=flat0, uniform=yes, shorten=no),
+        dec_slot(rng, icost=flat255, uniform=no, shorten=no, offset=255),
+        dec_slot(rng, icost=np.array([[rng.choice((3, 4)) for _ in range(Q)] for _ in range(LANES)]), shorten=no),
+    ]
+    # new messages whose whole list sits at cost 0 tie 16 symbols
+    for offset in (0, 9):
+        slot = dec_slot(rng, icost=flat0, uniform=yes, shorten=no, offset=offset)
+        slot["new_cost"] = np.zeros((LANES, N_M), dtype=np.int64)
+        slot["new_found"] = np.full(LANES, N_M)
+        dec.append(slot)
+    await run_slots(dut, rng, msg, dec)
+
+
+def run(name, sim=None):
+    kl_sim.run_cocotb(
+        toplevel="kl_vnu",
+        sources=SOURCES,
+        test_module="test_kl_vnu",
+        test_dir=HERE,
+        build_dir=BUILD / name,
+        seed=3,
+        sim=sim,
+        timeout_s=1200,
+    )
+
+
+@pytest.mark.unit
+def test_kl_vnu():
+    run("default")
+
+
+@pytest.mark.unit
+def test_kl_vnu_verilator():
+    run("verilator", sim="verilator")

@@ -1,0 +1,3 @@
+// Intrinsic costs
+rtl/kl_pkg.sv
+rtl/kl_intrinsic.sv

@@ -1,0 +1,151 @@
+// Variable-to-check messages of 16 lanes. Each beat adds the other edge's
+// message costs to four intrinsic costs, sorts the four, and merges them into
+// the lane's running list of the 16 best. The list of a VN is complete seven
+// cycles after its last beat and then leaves one pair per cycle through an
+// output shift register, so the next VN's merges start at once.
+module kl_vnu_msg
+  import kl_pkg::*;
+#(
+    parameter kl_cfg_t Cfg = KL_CFG
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  kl_lane_ctl_t               in_ctl,
+    input  kl_lane_costs_t             in_cost,
+    input  kl_msg_t        [LANES-1:0] in_other,
+    input  logic           [LANES-1:0] in_uniform,
+    input  logic           [LANES-1:0] in_shorten,
+    input  kl_cost_t                   in_offset,
+    output kl_lane_ctl_t               out_ctl,
+    output kl_lane_pairs_t             out_pair
+);
+
+  localparam int unsigned Latency = VNU_MSG_LATENCY;
+  localparam int unsigned MergeStage = 6;
+  localparam int unsigned SumBits = COST_BITS + 1;
+
+  kl_lane_ctl_t [Latency:1] ctl_q;
+  logic load;
+  logic first;
+  logic merge;
+  logic merge_first;
+  logic load_out;
+  kl_cost_t offset_q;
+  logic [LANES-1:0] shorten_q;
+  kl_lane_costs_t [3:1] cost_q;
+
+  if (Latency != 24) begin : g_latency_check
+    $error(
+        "kl_vnu_msg: the list streams out for 16 cycles after stage 22, VNU_MSG_LATENCY must be 24"
+    );
+  end
+
+  // control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_q <= '0;
+    end else begin
+      ctl_q <= {ctl_q[Latency-1:1], in_ctl};
+    end
+  end
+
+  assign load = in_ctl.valid && in_ctl.beat == '0;
+  assign first = ctl_q[1].valid && ctl_q[1].beat == '0;
+  assign merge = ctl_q[MergeStage].valid;
+  assign merge_first = merge && ctl_q[MergeStage].beat == '0;
+  assign load_out    = ctl_q[MergeStage+1].valid && ctl_q[MergeStage+1].beat == BEAT_BITS'(MSG_LEN - 1);
+  assign out_ctl = ctl_q[Latency];
+
+  // Held from beat 0 for the whole slot
+  always_ff @(posedge clk) begin
+    if (load) begin
+      offset_q  <= in_offset;
+      shorten_q <= in_shorten;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cost_q <= {cost_q[2:1], in_cost};
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    kl_cost_t [3:0] other_cost;
+    kl_cost_t [3:0] sum_q;
+    kl_cost_t [3:0] sorted_cost;
+    logic [3:0][1:0] sorted_index;
+
+    kl_vnu_lookup #(
+        .Cfg(Cfg)
+    ) u_other (
+        .clk       (clk),
+        .load      (load),
+        .in_msg    (in_other[lane]),
+        .in_uniform(in_uniform[lane]),
+        .first     (first),
+        .beat      (ctl_q[1].beat),
+        .offset    (offset_q),
+        .out_cost  (other_cost)
+    );
+
+    // saturated candidate costs
+    always_ff @(posedge clk) begin
+      for (int j = 0; j < 4; j++) begin
+        logic [SumBits-1:0] sum;
+        sum = SumBits'(cost_q[3][lane][j]) + SumBits'(other_cost[j]);
+        sum_q[j] <= sum > SumBits'(COST_MAX) ? kl_cost_t'(COST_MAX) : kl_cost_t'(sum);
+      end
+    end
+
+    kl_vnu_sort4 #(
+        .Cfg(Cfg)
+    ) u_sort (
+        .clk      (clk),
+        .in_cost  (sum_q),
+        .out_cost (sorted_cost),
+        .out_index(sorted_index)
+    );
+
+    kl_vnu_top16 #(
+        .Cfg(Cfg)
+    ) u_top16 (
+        .clk       (clk),
+        .merge     (merge),
+        .first     (merge_first),
+        .group_beat(ctl_q[MergeStage].beat),
+        .in_cost   (sorted_cost),
+        .in_index  (sorted_index),
+        .in_shorten(shorten_q[lane]),
+        .load_out  (load_out),
+        .out_index (ctl_q[Latency-1].beat),
+        .out_pair  (out_pair[lane])
+    );
+  end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_ctl.valid && in_ctl.beat != BEAT_BITS'(MSG_LEN - 1)
+      |=> in_ctl.valid && in_ctl.beat == $past(
+      in_ctl.beat
+  ) + 1'b1)
+  else $error("kl_vnu_msg: a slot's beats must come on consecutive cycles");
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        load && !in_uniform[lane] |-> in_other[lane].found != '0 && in_other[lane].found <= FOUND_BITS'(MSG_LEN))
+    else $error("kl_vnu_msg: lane %0d: found count out of range", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_ctl.valid && out_ctl.beat == '0 |-> out_pair[lane].cost == '0)
+    else $error("kl_vnu_msg: lane %0d: first pair has a cost", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_ctl.valid && out_ctl.beat != '0 |-> out_pair[lane].cost >= $past(
+        out_pair[lane].cost
+    ))
+    else $error("kl_vnu_msg: lane %0d: costs out of order", lane);
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
