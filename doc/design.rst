@@ -270,6 +270,12 @@ gives ``p_0 = (s_0 + b_0 * p_(mb-1)) / a_0`` and
 position k of the row and parity blocks have shift 0, so the parity symbol of
 column j at position k is ``p_j(k)``.
 
+The hardware avoids the chain of back-substitution. It keeps the running
+weighted sum ``T_j = sum over i <= j of w_i * s_i`` and solves every parity
+symbol directly as ``p_j = (T_j + b_0 * p_(mb-1)) / (w_j * a_j)``, which is the
+same value, because the weighted rows 0 to j telescope to
+``T_j + w_j * a_j * p_j + b_0 * p_(mb-1) = 0``.
+
 Decoder microarchitecture
 -------------------------
 
