@@ -1,0 +1,276 @@
+"""Build and run a cocotb testbench on Poppy (default) or Verilator, and check its results."""
+
+from __future__ import annotations
+
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+TEAM_SIM = "poppy"
+SIMS = (TEAM_SIM, "verilator")
+LOG_TAIL = 60
+
+
+def _sim_name(sim):
+    name = sim or os.environ.get("KL_SIM") or TEAM_SIM
+    name = name.lower()
+    if name in ("default", "team"):
+        name = TEAM_SIM
+    if name not in SIMS:
+        raise AssertionError(f"unknown simulator '{name}', expected one of {SIMS}")
+    return name
+
+
+def _repo_path(text):
+    path = Path(os.path.expandvars(text))
+    return path if path.is_absolute() else REPO / path
+
+
+def expand_sources(sources, seen=None):
+    """Flatten .sv paths and .f lists into (files, include dirs, defines).
+
+    Paths inside a .f file are relative to the repository root. A .f file
+    may hold comments (// or #), +incdir+DIR, +define+NAME[=VALUE] and
+    -f FILE lines.
+    """
+    seen = set() if seen is None else seen
+    files, incdirs, defines = [], [], {}
+    for source in sources:
+        path = _repo_path(str(source))
+        if path.suffix != ".f":
+            if not path.is_file():
+                raise AssertionError(f"source file missing: {path}")
+            files.append(path)
+            continue
+        if path in seen:
+            continue
+        seen.add(path)
+        if not path.is_file():
+            raise AssertionError(f"file list missing: {path}")
+        tokens = []
+        for line in path.read_text().splitlines():
+            line = re.sub(r"(//|#).*", "", line).strip()
+            tokens.extend(line.split())
+        index = 0
+        while index < len(tokens):
+            token = tokens[index]
+            if token in ("-f", "-F"):
+                index += 1
+                sub_files, sub_incdirs, sub_defines = expand_sources([tokens[index]], seen)
+                files += sub_files
+                incdirs += sub_incdirs
+                defines.update(sub_defines)
+            elif token.startswith("+incdir+"):
+                incdirs += [_repo_path(item) for item in token[8:].split("+") if item]
+            elif token.startswith("+define+"):
+                for item in token[8:].split("+"):
+                    if item:
+                        name, _, value = item.partition("=")
+                        defines[name] = value or None
+            else:
+                sub_files, _, _ = expand_sources([token], seen)
+                files += sub_files
+            index += 1
+    unique = []
+    for path in files:
+        if path not in unique:
+            unique.append(path)
+    return unique, incdirs, defines
+
+
+def _cocotb_env(toplevel, test_module, test_dir, results, seed, testcase, extra_env):
+    import cocotb_tools.config
+    import find_libpython
+
+    env = dict(os.environ)
+    libpython = env.get("LIBPYTHON_LOC") or find_libpython.find_libpython()
+    if libpython is None:
+        raise AssertionError("libpython not found, cocotb cannot start")
+    paths = [str(test_dir), str(REPO / "tools"), str(REPO / "dv" / "model"), str(REPO / "dv")]
+    paths += [item for item in sys.path if item]
+    env.update(
+        {
+            "GPI_USERS": f"{libpython};{cocotb_tools.config.pygpi_entry_point()}",
+            "PYGPI_PYTHON_BIN": sys.executable,
+            "PYTHONPATH": os.pathsep.join(paths),
+            "COCOTB_TEST_MODULES": test_module,
+            "COCOTB_TOPLEVEL": toplevel,
+            "TOPLEVEL_LANG": "verilog",
+            "COCOTB_RESULTS_FILE": str(results),
+            "COCOTB_RANDOM_SEED": str(seed),
+        }
+    )
+    env.pop("COCOTB_TEST_FILTER", None)
+    if testcase:
+        names = [testcase] if isinstance(testcase, str) else list(testcase)
+        env["COCOTB_TEST_FILTER"] = r"\.(" + "|".join(re.escape(name) for name in names) + r")$"
+    env.update({key: str(value) for key, value in (extra_env or {}).items()})
+    return env
+
+
+def _define_args(defines, prefix):
+    args = []
+    for name, value in defines.items():
+        args.append(f"{prefix}{name}" if value is None else f"{prefix}{name}={value}")
+    return args
+
+
+def _poppy_commands(toplevel, files, incdirs, defines, parameters, seed, random_init, random_module):
+    import cocotb_tools.config
+
+    cmd = [TEAM_SIM, "sim", "--top", toplevel, "--seed", str(seed), "--timescale", "1ns/1ps"]
+    cmd += ["-vpi", str(cocotb_tools.config.lib_name_path("vpi", "icarus"))]
+    if random_init:
+        cmd += [f"--two-state=random:{seed}", "--two-state-module", random_module or toplevel]
+    cmd += [f"+incdir+{path}" for path in incdirs]
+    cmd += _define_args(defines, "+define+")
+    cmd += [f"-G{name}={value}" for name, value in parameters.items()]
+    cmd += [str(path) for path in files]
+    return [cmd]
+
+
+def _verilator_commands(toplevel, files, incdirs, defines, parameters, seed, random_init, build_dir):
+    import cocotb_tools.config
+
+    obj_dir = build_dir / "obj_dir"
+    libs = cocotb_tools.config.libs_dir
+    main_cpp = cocotb_tools.config.share_dir / "lib" / "verilator" / "verilator.cpp"
+    build = ["verilator", "-cc", "--exe", "-Mdir", str(obj_dir), "--top-module", toplevel]
+    build += ["--vpi", "--public-flat-rw", "--prefix", "Vtop", "-o", toplevel]
+    build += ["--timescale", "1ns/1ps", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+    build += ["--coverage-line", "--coverage-user"]
+    build += ["--x-assign", "unique", "--x-initial", "unique"]
+    build += ["-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator"]
+    build += [f"-I{path}" for path in incdirs]
+    build += _define_args(defines, "-D")
+    build += [f"-G{name}={value}" for name, value in parameters.items()]
+    build += [str(main_cpp)] + [str(path) for path in files]
+    make = ["make", "-j", str(os.cpu_count() or 2), "-C", str(obj_dir), "-f", "Vtop.mk"]
+    run = [str(obj_dir / toplevel), f"+verilator+seed+{max(seed, 1)}"]
+    run += ["+verilator+rand+reset+2" if random_init else "+verilator+rand+reset+0"]
+    run += [f"+verilator+coverage+file+{build_dir / 'coverage.dat'}"]
+    return [build, make, run]
+
+
+def _tail(log):
+    try:
+        lines = log.read_text(errors="replace").splitlines()
+    except OSError:
+        return "(no log)"
+    return "\n".join(lines[-LOG_TAIL:])
+
+
+def _errors(log):
+    try:
+        lines = log.read_text(errors="replace").splitlines()
+    except OSError:
+        return []
+    return [line.strip() for line in lines if re.match(r"\s*(%?Error|ERROR|FATAL|Fatal)\b", line)][:5]
+
+
+def _run(commands, cwd, env, log, timeout_s):
+    deadline = time.monotonic() + timeout_s
+    with open(log, "w") as out:
+        for cmd in commands:
+            out.write("$ " + " ".join(cmd) + "\n")
+            out.flush()
+            try:
+                proc = subprocess.Popen(
+                    cmd, cwd=cwd, env=env, stdout=out, stderr=subprocess.STDOUT,
+                    stdin=subprocess.DEVNULL, start_new_session=True,
+                )
+            except FileNotFoundError as err:
+                raise AssertionError(f"cannot start {cmd[0]}: {err}") from err
+            try:
+                code = proc.wait(timeout=max(deadline - time.monotonic(), 0.01))
+            except subprocess.TimeoutExpired:
+                os.killpg(proc.pid, signal.SIGKILL)
+                proc.wait()
+                raise AssertionError(f"{cmd[0]} timed out after {timeout_s} s\n{_tail(log)}")
+            if code != 0:
+                return cmd[0], code
+    return None, 0
+
+
+def read_results(results):
+    """Return (names of passed tests, names and messages of failed tests) from cocotb's XML."""
+    if not results.is_file():
+        raise AssertionError(f"results file missing: {results}")
+    try:
+        root = ET.parse(results).getroot()
+    except ET.ParseError as err:
+        raise AssertionError(f"results file unreadable: {results}: {err}") from err
+    passed, failed = [], []
+    for case in root.iter("testcase"):
+        name = f"{case.get('classname')}.{case.get('name')}"
+        problems = case.findall("failure") + case.findall("error")
+        if problems:
+            message = problems[0].get("message") or problems[0].text or ""
+            failed.append(f"{name}: {message.strip().splitlines()[0] if message.strip() else '?'}")
+        elif case.find("skipped") is None:
+            passed.append(name)
+    return passed, failed
+
+
+def run_cocotb(toplevel, sources, test_module, test_dir, build_dir, seed=1, parameters=None,
+               defines=None, testcase=None, sim=None, timeout_s=600, extra_env=None,
+               random_init=True, random_module=None):
+    """Compile and run a cocotb testbench and raise AssertionError unless every test passed.
+
+    sources: .sv paths and .f lists, absolute or relative to the repository root.
+    sim: None (KL_SIM or the team simulator) or "verilator", which also writes
+    coverage.dat into build_dir. random_init starts every register at a random
+    value drawn from seed; random_module names the module it applies to on the
+    team simulator (default: toplevel).
+    """
+    name = _sim_name(sim)
+    build_dir = Path(build_dir).resolve() / name
+    test_dir = Path(test_dir).resolve()
+    if build_dir.exists():
+        shutil.rmtree(build_dir)
+    build_dir.mkdir(parents=True)
+    results = build_dir / "results.xml"
+    log = build_dir / "sim.log"
+
+    files, incdirs, file_defines = expand_sources(sources)
+    if not files:
+        raise AssertionError("no source files given")
+    all_defines = dict(file_defines)
+    all_defines.update(defines or {})
+    parameters = dict(parameters or {})
+    env = _cocotb_env(toplevel, test_module, test_dir, results, seed, testcase, extra_env)
+
+    if shutil.which(name) is None:
+        raise AssertionError(f"simulator '{name}' is not on PATH")
+    if name == "verilator":
+        env.setdefault("COCOTB_TRUST_INERTIAL_WRITES", "1")
+        commands = _verilator_commands(
+            toplevel, files, incdirs, all_defines, parameters, seed, random_init, build_dir
+        )
+    else:
+        commands = _poppy_commands(
+            toplevel, files, incdirs, all_defines, parameters, seed, random_init, random_module
+        )
+
+    failed_cmd, code = _run(commands, build_dir, env, log, timeout_s)
+    if failed_cmd is not None and not results.is_file():
+        raise AssertionError(f"{failed_cmd} exited with {code}, no results (log {log})\n{_tail(log)}")
+    passed, failed = read_results(results)
+    problems = []
+    if failed:
+        problems.append("failed tests:\n  " + "\n  ".join(failed))
+    if failed_cmd is not None:
+        problems.append(f"{failed_cmd} exited with {code}")
+        problems += _errors(log)
+    if not passed and not failed:
+        problems.append("no test ran")
+    if problems:
+        raise AssertionError("\n".join(problems) + f"\n(log {log})\n{_tail(log)}")
+    return passed
