@@ -1,0 +1,119 @@
+# Build, check and implementation targets of Klatovy-LDPC (tool command lines: tools/tools.mk)
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+TOP := klatovy_ldpc
+TOP_FILES := rtl/klatovy_ldpc.f
+MACRO_MODELS := rtl/ram_models.f
+SDC := syn/klatovy_ldpc.sdc
+BUILD := build
+
+include syn/macros.mk
+include tools/tools.mk
+
+PYTEST := python3 -m pytest
+TESTS ?= dv
+VERILATOR_LINT := verilator --lint-only -Wall lint/verilator.vlt --top-module $(TOP)
+SLANG_LINT := slang --top $(TOP) --quiet
+
+.PHONY: help lint test elab coverage formal mutants synth pnr accuracy ci versions
+
+help:
+	@echo "make lint | test | elab | ci | coverage | formal | mutants | synth | synth-ecn | equiv-ecn | pnr | accuracy | versions"
+
+# Lint of the shipped build, with flops and with macro models
+lint:
+	$(VERILATOR_LINT) -f $(TOP_FILES)
+	$(VERILATOR_LINT) -DKL_ASAP7_MACROS -f $(TOP_FILES) -f $(MACRO_MODELS)
+	$(SLANG_LINT) -f $(TOP_FILES)
+	$(SLANG_LINT) -DKL_ASAP7_MACROS -f $(TOP_FILES) -f $(MACRO_MODELS)
+	@echo "lint: clean"
+
+test:
+	$(PYTEST) -m "not slow" $(TESTS)
+
+elab:
+	$(ELAB_CMD)
+	@echo "elab: no latches, loops, undriven or multiply driven nets"
+
+ci: lint test elab
+
+# Line coverage: every testbench again on Verilator, then one merged report
+coverage:
+	rm -rf $(BUILD)/coverage
+	mkdir -p $(BUILD)/coverage
+	touch $(BUILD)/coverage/start
+	KL_SIM=verilator $(PYTEST) -m "not slow" $(TESTS)
+	files=$$(find $(BUILD) -name coverage.dat -newer $(BUILD)/coverage/start); \
+	if [ -z "$$files" ]; then echo "coverage: no coverage data was written"; exit 1; fi; \
+	verilator_coverage --write $(BUILD)/coverage/merged.dat $$files
+	verilator_coverage --annotate $(BUILD)/coverage/annotated --annotate-min 1 $(BUILD)/coverage/merged.dat \
+	  | tee $(BUILD)/coverage/summary.txt
+
+FORMAL_JOBS := $(wildcard formal/*.sby)
+formal:
+	@if [ -z "$(FORMAL_JOBS)" ]; then echo "formal: no proofs written yet (formal/*.sby)"; exit 1; fi
+	for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$job .sby); \
+	  sby -f -d $(BUILD)/formal/$$name $$job; \
+	done
+
+MUTANTS_SCRIPT := dv/mutants/run_mutants.py
+mutants:
+	@if [ ! -f $(MUTANTS_SCRIPT) ]; then echo "mutants: not written yet ($(MUTANTS_SCRIPT))"; exit 1; fi
+	python3 $(MUTANTS_SCRIPT) --out $(BUILD)/mutants
+
+# Synthesis at the slow corner; the whole top maps its large arrays onto macros
+synth: SYN_TOP := $(TOP)
+synth: SYN_SOURCES := $(TOP_FILES)
+synth: SYN_DEFINES := KL_ASAP7_MACROS
+synth: SYN_MACRO_LIBS = $(ASAP7_MACRO_LIBS)
+synth: SYN_OUT := $(BUILD)/synth/$(TOP)
+synth:
+	@if [ -z "$(FLOW_HOME)" ]; then echo "$@: FLOW_HOME is not set"; exit 1; fi
+	mkdir -p $(SYN_OUT)
+	$(SYNTH_CMD) 2>&1 | tee $(SYN_OUT)/synth.log
+
+# One unit alone, such as make synth-ecn: rtl/kl_ecn.f if there is one, else kl_pkg and rtl/kl_ecn.sv
+synth-%: SYN_TOP = kl_$*
+synth-%: SYN_SOURCES = $(if $(wildcard rtl/kl_$*.f),rtl/kl_$*.f,rtl/kl_pkg.sv rtl/kl_$*.sv)
+synth-%: SYN_DEFINES :=
+synth-%: SYN_MACRO_LIBS :=
+synth-%: SYN_OUT = $(BUILD)/synth/kl_$*
+synth-%:
+	@if [ -z "$(FLOW_HOME)" ]; then echo "$@: FLOW_HOME is not set"; exit 1; fi
+	@if [ ! -f rtl/kl_$*.sv ]; then echo "synth-$*: rtl/kl_$*.sv is missing"; exit 1; fi
+	mkdir -p $(SYN_OUT)
+	$(SYNTH_CMD) 2>&1 | tee $(SYN_OUT)/synth.log
+
+# Equivalence of a unit's netlist to its RTL, such as make equiv-ecn after make synth-ecn
+equiv-%: SYN_TOP = kl_$*
+equiv-%: SYN_SOURCES = $(if $(wildcard rtl/kl_$*.f),rtl/kl_$*.f,rtl/kl_pkg.sv rtl/kl_$*.sv)
+equiv-%: SYN_DEFINES :=
+equiv-%: SYN_MACRO_LIBS :=
+equiv-%: SYN_OUT = $(BUILD)/synth/kl_$*
+equiv-%:
+	mkdir -p $(SYN_OUT)
+	$(EQUIV_CMD) 2>&1 | tee $(SYN_OUT)/equiv.log
+
+# Layout of the synthesized top, or of a unit with PNR_UNIT=ecn
+PNR_UNIT ?=
+PNR_TOP = $(if $(PNR_UNIT),kl_$(PNR_UNIT),$(TOP))
+PNR_NETLIST = $(CURDIR)/$(BUILD)/synth/$(PNR_TOP)/$(PNR_TOP).v
+PNR_OUT = $(CURDIR)/$(BUILD)/pnr/$(PNR_TOP)
+pnr:
+	@if [ -z "$(FLOW_HOME)" ]; then echo "$@: FLOW_HOME is not set"; exit 1; fi
+	$(MAKE) $(if $(PNR_UNIT),synth-$(PNR_UNIT),synth)
+	mkdir -p $(PNR_OUT)
+	$(PNR_CMD) 2>&1 | tee $(PNR_OUT)/flow.log
+
+ACCURACY_ARGS ?=
+accuracy:
+	@if [ ! -f dv/model/accuracy.py ]; then echo "accuracy: dv/model/accuracy.py is missing"; exit 1; fi
+	python3 dv/model/accuracy.py --out $(BUILD)/accuracy $(ACCURACY_ARGS)
+
+versions:
+	@$(TOOL_VERSIONS)
+	@verilator --version; slang --version; sby --version; yosys -V; openroad -version
+

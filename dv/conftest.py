@@ -1,0 +1,38 @@
+# Shared pytest set-up: import paths and markers
+import inspect
+import sys
+from pathlib import Path
+
+import pytest
+
+REPO = Path(__file__).resolve().parent.parent
+for folder in (REPO / "tools", REPO / "dv" / "model", REPO / "dv"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+
+def pytest_configure(config):
+    config.addinivalue_line(
+        "markers", "known_issue(reason): a known failure, reported as xfail without failing the run"
+    )
+    config.addinivalue_line("markers", "slow: long test, left out of make test")
+    config.addinivalue_line("markers", "unit: unit-level testbench")
+    config.addinivalue_line("markers", "top: top-level testbench")
+
+
+def pytest_pycollect_makeitem(collector, name, obj):
+    # cocotb tests live in the same modules and only run inside the simulator
+    if inspect.iscoroutinefunction(obj):
+        return []
+    return None
+
+
+def pytest_collection_modifyitems(config, items):
+    for item in items:
+        marker = item.get_closest_marker("known_issue")
+        if marker is None:
+            continue
+        reason = marker.args[0] if marker.args else marker.kwargs.get("reason", "")
+        if not reason:
+            raise pytest.UsageError(f"{item.nodeid}: known_issue needs a reason")
+        item.add_marker(pytest.mark.xfail(reason=f"known issue: {reason}", strict=False))

@@ -1,0 +1,24 @@
+# Layout of klatovy_ldpc, or of one unit with DESIGN_NAME set, on ASAP7
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+include $(SYN_DIR)macros.mk
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= klatovy_ldpc
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export SDC_FILE = $(SYN_DIR)klatovy_ldpc.sdc
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export LAYER_PARASITICS_FILE = $(SYN_DIR)parasitics.tcl
+
+# Macros and both corners, the slow one leading
+export ADDITIONAL_LEFS = $(foreach macro,$(ASAP7_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(ASAP7_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY ?= 0.60

@@ -1,0 +1,18 @@
+# Timing constraints of klatovy_ldpc and of its units built alone, times in ps
+set clock_period 2222
+set io_max [expr {0.25 * $clock_period}]
+set io_min 20
+
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 40 [get_clocks clk]
+
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_input_delay -max $io_max -clock clk $data_inputs
+set_input_delay -min $io_min -clock clk $data_inputs
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min $io_min -clock clk [all_outputs]
+
+# rst_n only reaches asynchronous clear pins. In the chip it feeds kl_sync_reset,
+# whose two flops retime its release, and the synchronized reset is timed from them.
+set_false_path -from [get_ports rst_n]

@@ -1,0 +1,4 @@
+# ASAP7 macros that the RAM wrappers can map to (see rtl/kl_ram_pkg.sv)
+ASAP7_MACROS = \
+  fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_2048x39 fakeram7_64x28 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
