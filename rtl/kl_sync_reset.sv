@@ -11,17 +11,20 @@ module kl_sync_reset
     output logic rst_n_out
 );
 
-  logic [1:0] sync_q;
+  logic meta_q;
+  logic sync_q;
 
   always_ff @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin
-      sync_q <= '0;
+      meta_q <= 1'b0;
+      sync_q <= 1'b0;
     end else begin
-      sync_q <= {sync_q[0], 1'b1};
+      meta_q <= 1'b1;
+      sync_q <= meta_q;
     end
   end
 
-  assign rst_n_out = sync_q[1];
+  assign rst_n_out = sync_q;
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // the checks sample the asynchronous input on purpose
