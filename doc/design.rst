@@ -257,6 +257,67 @@ On transmit, the encoder's codeword is read the same way and the E bits are
 packed LSB first into bytes (bit j of the output is bit ``j mod 8`` of byte
 ``j div 8``), with the unused high bits of the last byte at 0.
 
+Receive hardware
+~~~~~~~~~~~~~~~~
+
+kl_ratematch runs a job through two stages. The fetch stage asks the DMA for
+the job's E bytes and turns the byte stream into staging words of 16
+positions. The stream walks through positions k0, k0 + 1 and so on, so we cut
+it at the end of every word and at L, and each piece is added into one word
+under a lane mask. For example, with k0 = 401 and L = 1,584 the first piece
+fills lanes 1 to 15 of word 25, and the piece after position 1,583 starts again
+at lane 0 of word 0. A word is read, added to and written back two cycles
+later. The fill never meets the same word twice within one lap of the buffer,
+which is at least 13 words for any code the table accepts, so the
+read-modify-write needs no forwarding. The staging RAM is never cleared. A
+valid bit per word, cleared when a fetch starts, makes an unwritten word read
+as 0.
+
+The commit stage owns the HARQ slots. A slot word holds the 96 LLRs of 16
+buffer VNs, so a slot is 24 words and the 32 slots are one single-port RAM.
+After a good fetch the stage reads the six staging words of each slot word,
+adds the old slot word on a COMBINE of a valid slot, and writes the word back.
+The read of slot word k and the write of word k - 1 fall in different cycles
+of the six, so one port is enough. The slot is then valid, and we write the
+decoder's LLR context one block column word (16 VNs) at a time. VN v sits at
+buffer VN ``v - P``, or ``v - P - S`` from column K on, so the 16 VNs of a
+context word come from two neighbouring slot words turned by ``-P mod 16``
+or ``-(P + S) mod 16``. Because K is a multiple of 16, a context word never
+needs both turns. Punctured and shortened VNs are masked to 0.
+
+==================  ==========================================  ==================
+Memory              Contents                                    Size
+==================  ==========================================  ==================
+Staging             16 LLRs per word, valid bit per word        144 x 128 bits
+HARQ slots          96 LLRs per word, 24 words per slot         768 x 768 bits
+Codeword banks      one symbol per word in each of 16 banks     16 x 26 x 6 bits
+==================  ==========================================  ==================
+
+The fetch of the next job starts as soon as the commit stage has read the
+staging buffer, so the DMA latency and the staging fill overlap the context
+write of the job before. A commit takes about L/16 cycles for the copy or
+add and two cycles per context word. On n384_r13 with E = 1,152 and a memory
+latency of 200 cycles, loads queued back to back complete every 279 cycles.
+
+A read error or an abort before the copy or add leaves the slot alone, and a
+NEW then clears the slot's valid bit. An abort that arrives once the copy or
+add has begun lets the commit finish and only changes the status to ABORTED.
+
+Transmit hardware
+~~~~~~~~~~~~~~~~~
+
+The transmit path writes the codeword into 16 symbol banks in circular-buffer
+order, so buffer symbol u lands in bank ``u mod 16`` and the punctured and
+shortened symbols are never written. It then copies symbols 0 to 15 behind the
+last buffer symbol once more. An output piece of 96 bits starts at bit
+``6u + i`` and covers symbols u to u + 16, which thanks to the copy never
+wraps. The next piece starts 16 symbols later, less U when that passes the
+end of the buffer of U symbols, with the same bit offset i. The start of the first
+piece is ``(k0 div 6, k0 mod 6)``, where the division is a multiplication by
+2,731 and a shift by 14, exact for every k0 below 4,096. The pieces are packed
+into 128-bit beats in 32-bit units, and the last beat is masked at E bits. A
+piece takes two cycles, so the path sends 48 bits a cycle.
+
 Encoder
 -------
 
