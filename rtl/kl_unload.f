@@ -1,0 +1,4 @@
+// Decoded output writer
+rtl/kl_pkg.sv
+rtl/kl_dma_fifo.sv
+rtl/kl_unload.sv
