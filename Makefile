@@ -78,8 +78,8 @@ synth:
 # One unit alone, such as make synth-ecn: rtl/kl_ecn.f if there is one, else kl_pkg and rtl/kl_ecn.sv
 synth-%: SYN_TOP = kl_$*
 synth-%: SYN_SOURCES = $(if $(wildcard rtl/kl_$*.f),rtl/kl_$*.f,rtl/kl_pkg.sv rtl/kl_$*.sv)
-synth-%: SYN_DEFINES :=
-synth-%: SYN_MACRO_LIBS :=
+synth-%: SYN_DEFINES := KL_ASAP7_MACROS
+synth-%: SYN_MACRO_LIBS = $(ASAP7_MACRO_LIBS)
 synth-%: SYN_OUT = $(BUILD)/synth/kl_$*
 synth-%:
 	@if [ -z "$(FLOW_HOME)" ]; then echo "$@: FLOW_HOME is not set"; exit 1; fi
