@@ -1,0 +1,67 @@
+// The 16 check-node processors, one per lane, and the scheduler that reserves them
+// and drives all lanes with one command word per cycle. A reserved row's outputs leave
+// at the fixed times of kl_cnp_out_start, counted from the row's first input beat.
+module kl_cnp
+  import kl_pkg::*;
+  import kl_cnp_pkg::*;
+#(
+    parameter kl_cfg_t Cfg = KL_CFG,
+    parameter int unsigned Lead = 32
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         rsv_valid,
+    input  logic           [RW_BITS-1:0] rsv_dc,
+    output logic                         rsv_ready,
+    input  kl_lane_ctl_t                 in_ctl,
+    input  kl_lane_pairs_t               in_pair,
+    input  kl_cost_t                     in_offset,
+    output kl_lane_ctl_t                 out_ctl,
+    output kl_lane_pairs_t               out_pair,
+    output kl_found_t      [  LANES-1:0] out_found
+);
+
+  kl_cnp_in_cmd_t in_cmd;
+  kl_cnp_cmd_t cmd;
+
+  kl_cnp_sched #(
+      .Cfg (Cfg),
+      .Lead(Lead)
+  ) u_sched (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rsv_valid(rsv_valid),
+      .rsv_dc   (rsv_dc),
+      .rsv_ready(rsv_ready),
+      .in_ctl   (in_ctl),
+      .in_offset(in_offset),
+      .in_cmd   (in_cmd),
+      .cmd      (cmd),
+      .out_ctl  (out_ctl)
+  );
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    kl_cnp_proc #(
+        .Cfg(Cfg)
+    ) u_proc (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_cmd   (in_cmd),
+        .in_pair  (in_pair[lane]),
+        .cmd      (cmd),
+        .out_pair (out_pair[lane]),
+        .out_found(out_found[lane])
+    );
+  end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsv_valid && !rsv_ready |=> rsv_valid && $stable(
+      rsv_dc
+  ))
+  else $error("kl_cnp: reservation withdrawn or changed before it was accepted");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,792 @@
+// Reservations and timing of the check-node processors. A row is accepted when a row
+// store is free by its first input beat and the input, the three ECN units and the
+// output port are each free from the row's first use of them, so every row keeps the
+// fixed schedule of kl_cnp_out_start. Sequencers then walk each unit through its
+// rows in order and issue one command word per cycle, a cycle ahead, to all lanes.
+module kl_cnp_sched
+  import kl_pkg::*;
+  import kl_cnp_pkg::*;
+#(
+    parameter kl_cfg_t Cfg = KL_CFG,
+    parameter int unsigned Lead = 32
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         rsv_valid,
+    input  logic           [RW_BITS-1:0] rsv_dc,
+    output logic                         rsv_ready,
+    input  kl_lane_ctl_t                 in_ctl,
+    input  kl_cost_t                     in_offset,
+    output kl_cnp_in_cmd_t               in_cmd,
+    output kl_cnp_cmd_t                  cmd,
+    output kl_lane_ctl_t                 out_ctl
+);
+
+  localparam int unsigned Ecn = Cfg.ecn_cycles;
+  localparam int unsigned MinDc = Cfg.min_row_weight;
+  localparam int unsigned MaxDc = Cfg.max_row_weight;
+  localparam int unsigned DcValues = 1 << RW_BITS;
+  localparam int unsigned PhaseBits = $clog2(Ecn);
+  localparam int unsigned CountBits = $clog2(Ecn + 2);
+  localparam int unsigned StoreSlots = 1 << STORE_BITS;
+
+  /* verilator coverage_off */  // constant functions, evaluated at elaboration only
+  // Schedule times count cycles from the row's first input beat. An ECN operation
+  // that the schedule starts at S loads its operands at S - 1, one cycle earlier, so
+  // that a result can leave the output register exactly when the schedule has it ready.
+  function automatic int unsigned fwd_ready(int unsigned k);
+    return k == 0 ? MSG_LEN : 2 * MSG_LEN + Ecn * k;
+  endfunction
+
+  function automatic int unsigned merge_begin(int unsigned dc);
+    return fwd_ready(dc - 3) > MSG_LEN * dc ? fwd_ready(dc - 3) : MSG_LEN * dc;
+  endfunction
+
+  function automatic int unsigned life(int unsigned dc);
+    return kl_cnp_out_start(dc, 0) + MSG_LEN;
+  endfunction
+
+  function automatic int unsigned life_max();
+    int unsigned longest;
+    longest = 0;
+    for (int unsigned dc = MinDc; dc <= MaxDc; dc++) begin
+      if (life(dc) > longest) longest = life(dc);
+    end
+    return longest;
+  endfunction
+
+  localparam int unsigned TimeBits = $clog2(Lead + life_max() + 4);
+
+  typedef logic [TimeBits-1:0] time_t;
+  typedef time_t time_by_dc_t[DcValues];
+  typedef time_t time_by_edge_t[DcValues*DcValues];
+  typedef logic [DcValues-1:0] flag_by_dc_t;
+  typedef logic [DcValues-1:0] flags_by_dc_t[DcValues];
+
+  typedef enum logic [2:0] {
+    TIME_BWD_GO,
+    TIME_MERGE_GO,
+    TIME_OUT_GO,
+    TIME_LIFE,
+    TIME_BWD_FIRST,
+    TIME_MERGE_FIRST,
+    TIME_OUT_FIRST,
+    TIME_OUT_STEP
+  } time_kind_e;
+
+  typedef enum logic [2:0] {
+    END_IN,
+    END_FWD,
+    END_BWD,
+    END_MERGE,
+    END_OUT
+  } end_kind_e;
+
+  // Ages that start a sequencer (its state then describes the read cycle one cycle on),
+  // first cycles of use and life of a row
+  function automatic time_by_dc_t time_table(time_kind_e kind);
+    time_by_dc_t table_time;
+    for (int unsigned dc = 0; dc < DcValues; dc++) begin
+      table_time[dc] = '0;
+      if (dc >= MinDc && dc <= MaxDc) begin
+        case (kind)
+          TIME_BWD_GO: table_time[dc] = time_t'(MSG_LEN * dc - 3 + Lead);
+          TIME_MERGE_GO: table_time[dc] = time_t'(merge_begin(dc) - 3 + Lead);
+          TIME_OUT_GO: table_time[dc] = time_t'(kl_cnp_out_start(dc, dc - 1) - 1 + Lead);
+          TIME_LIFE: table_time[dc] = time_t'(life(dc));
+          TIME_BWD_FIRST: table_time[dc] = time_t'(MSG_LEN * dc - 1 + Lead);
+          TIME_MERGE_FIRST: table_time[dc] = time_t'(merge_begin(dc) - 1 + Lead);
+          TIME_OUT_STEP:
+          table_time[dc] = time_t'(kl_cnp_out_start(dc, dc - 2) - kl_cnp_out_start(dc, dc - 1));
+          default: table_time[dc] = time_t'(kl_cnp_out_start(dc, dc - 1) + Lead);
+        endcase
+      end
+    end
+    return table_time;
+  endfunction
+
+  // Busy time left after accepting a row, one cycle after the accept
+  function automatic time_by_dc_t end_table(end_kind_e kind);
+    time_by_dc_t table_end;
+    for (int unsigned dc = 0; dc < DcValues; dc++) begin
+      table_end[dc] = '0;
+      if (dc >= MinDc && dc <= MaxDc) begin
+        case (kind)
+          END_IN: table_end[dc] = time_t'(MSG_LEN * dc + Lead - 1);
+          END_FWD: table_end[dc] = time_t'(2 * MSG_LEN - 1 + Ecn * (dc - 2) + Lead - 1);
+          END_BWD: table_end[dc] = time_t'(MSG_LEN * dc - 1 + Ecn * (dc - 2) + Lead - 1);
+          END_MERGE: table_end[dc] = time_t'(merge_begin(dc) - 1 + Ecn * (dc - 2) + Lead - 1);
+          default: table_end[dc] = time_t'(life(dc) + Lead - 1);
+        endcase
+      end
+    end
+    return table_end;
+  endfunction
+
+  // Cycles from one output's load to the next
+  function automatic time_by_edge_t out_step_table();
+    time_by_edge_t table_step;
+    for (int unsigned dc = 0; dc < DcValues; dc++) begin
+      for (int unsigned k = 0; k < DcValues; k++) begin
+        table_step[dc*DcValues+k] = '0;
+        if (dc >= MinDc && dc <= MaxDc && k >= 1 && k < dc) begin
+          table_step[dc*DcValues+k] =
+              time_t'(kl_cnp_out_start(dc, k - 1) - kl_cnp_out_start(dc, k));
+        end
+      end
+    end
+    return table_step;
+  endfunction
+
+  // Merge results that wait for the output port in the output buffer, the rest leave
+  // straight from the merge unit's result register
+  function automatic flags_by_dc_t buffered_table();
+    flags_by_dc_t table_flags;
+    logic [DcValues-1:0] flags;
+    for (int unsigned dc = 0; dc < DcValues; dc++) begin
+      flags = '0;
+      if (dc >= MinDc && dc <= MaxDc) begin
+        flags[0] = 1'b1;
+        for (int unsigned k = 1; k + 1 < dc; k++) begin
+          flags[k] = kl_cnp_out_start(dc, k) >= merge_begin(dc) + Ecn * (dc - 1 - k) + 2;
+        end
+      end
+      table_flags[dc] = flags;
+    end
+    return table_flags;
+  endfunction
+
+  // The first merge takes f_(dc-3) from the forward result register when it was
+  // written to the merge RAM too late to be read, and m_(dc-1) from the input when
+  // it starts with the backward chain
+  function automatic flag_by_dc_t merge_flag_table(logic from_input);
+    flag_by_dc_t table_flags;
+    table_flags = '0;
+    for (int unsigned dc = MinDc; dc <= MaxDc; dc++) begin
+      if (from_input) table_flags[dc] = merge_begin(dc) == MSG_LEN * dc;
+      else table_flags[dc] = merge_begin(dc) < fwd_ready(dc - 3) + 2;
+    end
+    return table_flags;
+  endfunction
+
+  /* verilator coverage_on */
+
+  localparam time_t FwdGoAge = time_t'(2 * MSG_LEN - 3 + Lead);
+  localparam time_t FwdFirst = time_t'(2 * MSG_LEN - 1 + Lead);
+  localparam time_by_dc_t BwdGoAge = time_table(TIME_BWD_GO);
+  localparam time_by_dc_t MergeGoAge = time_table(TIME_MERGE_GO);
+  localparam time_by_dc_t OutGoAge = time_table(TIME_OUT_GO);
+  localparam time_by_dc_t Life = time_table(TIME_LIFE);
+  localparam time_by_dc_t BwdFirst = time_table(TIME_BWD_FIRST);
+  localparam time_by_dc_t MergeFirst = time_table(TIME_MERGE_FIRST);
+  localparam time_by_dc_t OutFirst = time_table(TIME_OUT_FIRST);
+  localparam time_by_dc_t OutFirstStep = time_table(TIME_OUT_STEP);
+  localparam time_by_dc_t InEnd = end_table(END_IN);
+  localparam time_by_dc_t FwdEnd = end_table(END_FWD);
+  localparam time_by_dc_t BwdEnd = end_table(END_BWD);
+  localparam time_by_dc_t MergeEnd = end_table(END_MERGE);
+  localparam time_by_dc_t OutEnd = end_table(END_OUT);
+  localparam time_by_edge_t OutStep = out_step_table();
+  localparam flags_by_dc_t Buffered = buffered_table();
+  localparam flag_by_dc_t MergeUFwd = merge_flag_table(1'b0);
+  localparam flag_by_dc_t MergeVIn = merge_flag_table(1'b1);
+
+  if (MinDc < 3 || MaxDc > MAX_RW || MaxDc >= DcValues) begin : g_weight_check
+    $error("kl_cnp_sched: row weights must lie in 3 to MAX_RW");
+  end
+
+  if (Lead < 1) begin : g_lead_check
+    $error("kl_cnp_sched: a row's first input beat must come after its reservation");
+  end
+
+  typedef logic [STORE_BITS-1:0] store_t;
+
+  typedef struct packed {
+    logic                 active;
+    store_t               store;
+    logic [RW_BITS-1:0]   dc;
+    kl_cost_t             offset;
+    logic [RW_BITS-1:0]   edge_idx;
+    logic [PhaseBits-1:0] phase;
+  } unit_seq_t;
+
+  typedef struct packed {
+    logic                     active;
+    store_t                   store;
+    logic [RW_BITS-1:0]       dc;
+    logic [PASS_TAG_BITS-1:0] tag;
+    logic [RW_BITS-1:0]       edge_idx;
+    time_t                    wait_count;
+  } out_seq_t;
+
+  typedef struct packed {
+    logic [CountBits-1:0] count;
+    store_t               store;
+    logic [RW_BITS-1:0]   edge_idx;
+  } write_back_t;
+
+  function automatic store_t store_after(store_t store);
+    return store == store_t'(ROW_STORES - 1) ? '0 : store + 1'b1;
+  endfunction
+
+  function automatic logic unit_done(logic active, logic [PhaseBits-1:0] phase,
+                                     logic [RW_BITS-1:0] edge_idx, logic [RW_BITS-1:0] dc,
+                                     logic ascending);
+    logic last_edge;
+    last_edge = ascending ? edge_idx == dc - RW_BITS'(2) : edge_idx == RW_BITS'(1);
+    return active && phase == PhaseBits'(Ecn - 1) && last_edge;
+  endfunction
+
+  function automatic unit_seq_t unit_step(unit_seq_t seq, logic ascending);
+    unit_seq_t next;
+    next = seq;
+    if (seq.active) begin
+      if (seq.phase == PhaseBits'(Ecn - 1)) begin
+        next.phase = '0;
+        if (unit_done(seq.active, seq.phase, seq.edge_idx, seq.dc, ascending)) next.active = 1'b0;
+        else if (ascending) next.edge_idx = seq.edge_idx + 1'b1;
+        else next.edge_idx = seq.edge_idx - 1'b1;
+      end else begin
+        next.phase = seq.phase + 1'b1;
+      end
+    end
+    return next;
+  endfunction
+
+  function automatic write_back_t write_back_step(write_back_t wb);
+    write_back_t next;
+    next = wb;
+    if (wb.count != '0) next.count = wb.count - 1'b1;
+    return next;
+  endfunction
+
+  // Row stores, indexed by pointers that never reach the last of the 2^n entries
+  logic [StoreSlots-1:0] store_valid_q;
+  logic [StoreSlots-1:0] store_valid_d;
+  logic [StoreSlots-1:0] out_taken_q;
+  logic [StoreSlots-1:0] out_taken_d;
+  logic [StoreSlots-1:0][RW_BITS-1:0] store_dc_q;
+  logic [StoreSlots-1:0][RW_BITS-1:0] store_dc_d;
+  time_t [StoreSlots-1:0] age_q;
+  time_t [StoreSlots-1:0] age_d;
+  logic [StoreSlots-1:0][PASS_TAG_BITS-1:0] store_tag_q;
+  kl_cost_t [StoreSlots-1:0] store_offset_q;
+  store_t alloc_ptr_q;
+  store_t alloc_ptr_d;
+  store_t in_ptr_q;
+
+  // Reservation
+  time_t in_busy_q;
+  time_t fwd_busy_q;
+  time_t bwd_busy_q;
+  time_t merge_busy_q;
+  time_t out_busy_q;
+  time_t in_busy_d;
+  time_t fwd_busy_d;
+  time_t bwd_busy_d;
+  time_t merge_busy_d;
+  time_t out_busy_d;
+  logic store_free_idle;
+
+  // Ages at which each unit takes up a store's row, compared a cycle early
+  logic [StoreSlots-1:0] fwd_hit_d;
+  logic [StoreSlots-1:0] bwd_hit_d;
+  logic [StoreSlots-1:0] merge_hit_d;
+  logic [StoreSlots-1:0] out_hit_d;
+  logic [StoreSlots-1:0] fwd_hit_q;
+  logic [StoreSlots-1:0] bwd_hit_q;
+  logic [StoreSlots-1:0] merge_hit_q;
+  logic [StoreSlots-1:0] out_hit_q;
+  logic [DcValues-1:0] fits_d;
+  logic [DcValues-1:0] fits_q;
+  logic accept;
+
+  // Sequencers
+  unit_seq_t fwd_q;
+  unit_seq_t bwd_q;
+  unit_seq_t merge_q;
+  out_seq_t out_q;
+  store_t fwd_ptr_q;
+  store_t bwd_ptr_q;
+  store_t merge_ptr_q;
+  store_t out_ptr_q;
+  store_t fwd_target;
+  store_t bwd_target;
+  store_t merge_target;
+  logic fwd_done;
+  logic bwd_done;
+  logic merge_done;
+  logic fwd_go;
+  logic bwd_go;
+  logic merge_go;
+  logic out_go;
+  logic out_next;
+  logic merge_first_op;
+
+  // Write-backs and output buffer
+  write_back_t fwd_wb_q;
+  write_back_t bwd_wb_q;
+  write_back_t merge_wb_q;
+  logic [OUT_BUF_DEPTH-1:0] buf_busy_q;
+  logic [StoreSlots-1:0][DcValues-1:0][OUT_BUF_BITS-1:0] buf_entry_q;
+  logic [OUT_BUF_DEPTH-1:0] buf_free;
+  logic buf_release;
+  logic [OUT_BUF_BITS-1:0] merge_entry;
+  logic [OUT_BUF_BITS-1:0] bwd_entry;
+  logic merge_entry_ok;
+  logic bwd_entry_ok;
+
+  kl_lane_ctl_t beat_q;
+  kl_lane_ctl_t out_ctl_q;
+
+  // Input side
+  store_t in_store;
+  logic [RW_BITS-1:0] in_dc;
+  logic in_first;
+  logic in_before_last;
+  logic in_last;
+  kl_cnp_in_cmd_t in_cmd_q;
+
+  kl_cnp_cmd_t cmd_next;
+
+  // Reservation. Whether a row of each weight would fit is worked out a cycle ahead,
+  // so rsv_ready is one lookup by rsv_dc.
+  assign rsv_ready = fits_q[rsv_dc];
+  assign accept = rsv_valid && rsv_ready;
+
+  function automatic time_t age_after(time_t age);
+    return age == '1 ? age : age + 1'b1;
+  endfunction
+
+  function automatic time_t count_down(time_t count);
+    return count == '0 ? '0 : count - 1'b1;
+  endfunction
+
+  always_comb begin
+    in_busy_d = accept ? InEnd[rsv_dc] : count_down(in_busy_q);
+    fwd_busy_d = accept ? FwdEnd[rsv_dc] : count_down(fwd_busy_q);
+    bwd_busy_d = accept ? BwdEnd[rsv_dc] : count_down(bwd_busy_q);
+    merge_busy_d = accept ? MergeEnd[rsv_dc] : count_down(merge_busy_q);
+    out_busy_d = accept ? OutEnd[rsv_dc] : count_down(out_busy_q);
+
+    // Ages count from 2 in the cycle after the accept, so an age of X + Lead means
+    // that the next cycle is cycle X of the row.
+    store_valid_d = store_valid_q;
+    out_taken_d = out_taken_q;
+    store_dc_d = store_dc_q;
+    alloc_ptr_d = alloc_ptr_q;
+    for (int store = 0; store < StoreSlots; store++) begin
+      age_d[store] = age_after(age_q[store]);
+    end
+    if (out_go) out_taken_d[out_ptr_q] = 1'b1;
+    if (accept) begin
+      store_valid_d[alloc_ptr_q] = 1'b1;
+      out_taken_d[alloc_ptr_q] = 1'b0;
+      store_dc_d[alloc_ptr_q] = rsv_dc;
+      age_d[alloc_ptr_q] = time_t'(2);
+      alloc_ptr_d = store_after(alloc_ptr_q);
+    end
+
+    // A store taken by an accept restarts at an age below every start, and its old
+    // row is past them, so the hits can ignore the accept. The age saturates, so that
+    // a store left idle never reaches a start again.
+    for (int store = 0; store < StoreSlots; store++) begin
+      fwd_hit_d[store]   = age_after(age_q[store]) == FwdGoAge;
+      bwd_hit_d[store]   = age_after(age_q[store]) == BwdGoAge[store_dc_q[store]];
+      merge_hit_d[store] = age_after(age_q[store]) == MergeGoAge[store_dc_q[store]];
+      out_hit_d[store]   = age_after(age_q[store]) == OutGoAge[store_dc_q[store]];
+    end
+
+    // The input port stays busy for a whole row after an accept, so nothing fits in
+    // the next cycle, and the fit is taken from the state as it is without an accept.
+    store_free_idle = !store_valid_q[alloc_ptr_q] ||
+        (age_q[alloc_ptr_q] >= Life[store_dc_q[alloc_ptr_q]] &&
+         (out_taken_q[alloc_ptr_q] || (out_go && out_ptr_q == alloc_ptr_q)));
+    for (int dc = 0; dc < DcValues; dc++) begin
+      fits_d[dc] = !accept && dc >= MinDc && dc <= MaxDc && store_free_idle &&
+          count_down(in_busy_q) <= time_t'(Lead) && count_down(fwd_busy_q) <= FwdFirst &&
+          count_down(bwd_busy_q) <= BwdFirst[dc] && count_down(merge_busy_q) <= MergeFirst[dc] &&
+          count_down(out_busy_q) <= OutFirst[dc];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_busy_q     <= '0;
+      fwd_busy_q    <= '0;
+      bwd_busy_q    <= '0;
+      merge_busy_q  <= '0;
+      out_busy_q    <= '0;
+      fits_q        <= '0;
+      store_valid_q <= '0;
+      out_taken_q   <= '0;
+      store_dc_q    <= '0;
+      age_q         <= '0;
+      alloc_ptr_q   <= '0;
+      fwd_hit_q     <= '0;
+      bwd_hit_q     <= '0;
+      merge_hit_q   <= '0;
+      out_hit_q     <= '0;
+    end else begin
+      in_busy_q     <= in_busy_d;
+      fwd_busy_q    <= fwd_busy_d;
+      bwd_busy_q    <= bwd_busy_d;
+      merge_busy_q  <= merge_busy_d;
+      out_busy_q    <= out_busy_d;
+      fits_q        <= fits_d;
+      store_valid_q <= store_valid_d;
+      out_taken_q   <= out_taken_d;
+      store_dc_q    <= store_dc_d;
+      age_q         <= age_d;
+      alloc_ptr_q   <= alloc_ptr_d;
+      fwd_hit_q     <= fwd_hit_d;
+      bwd_hit_q     <= bwd_hit_d;
+      merge_hit_q   <= merge_hit_d;
+      out_hit_q     <= out_hit_d;
+    end
+  end
+
+  // Input. The RAM writes of a message take place on its last beat, and their
+  // controls are decoded from the beat before it and registered.
+  assign in_store = in_ptr_q;
+  assign in_dc = store_dc_q[in_store];
+  assign in_first = in_ctl.valid && in_ctl.beat == '0 && in_ctl.edge_idx == '0;
+  assign in_before_last = in_ctl.valid && in_ctl.beat == BEAT_BITS'(MSG_LEN - 2);
+  assign in_last = in_ctl.valid && in_ctl.beat == BEAT_BITS'(MSG_LEN - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_cmd_q <= '0;
+    end else begin
+      in_cmd_q.fifo_push <= in_before_last && (in_ctl.edge_idx == '0 ||
+          (in_ctl.edge_idx >= 2 && in_ctl.edge_idx + RW_BITS'(2) <= in_dc));
+      in_cmd_q.bwd_wr <= in_before_last && in_ctl.edge_idx != '0 &&
+          in_ctl.edge_idx + RW_BITS'(2) <= in_dc;
+      in_cmd_q.bwd_wr_addr <= kl_bwd_addr(in_store, in_ctl.edge_idx - 1'b1);
+      in_cmd_q.merge_wr <= in_before_last && in_ctl.edge_idx == '0;
+      in_cmd_q.merge_wr_addr <= kl_merge_addr(in_store, '0);
+      in_cmd_q.tail <= in_before_last && in_ctl.edge_idx == in_dc - 1'b1;
+    end
+  end
+
+  assign in_cmd = in_cmd_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_ptr_q       <= '0;
+      store_tag_q    <= '0;
+      store_offset_q <= '0;
+    end else begin
+      if (in_first) begin
+        store_tag_q[in_store]    <= in_ctl.tag;
+        store_offset_q[in_store] <= in_offset;
+      end
+      if (in_last && in_ctl.edge_idx == in_dc - 1'b1) in_ptr_q <= store_after(in_ptr_q);
+    end
+  end
+
+  // ECN sequencers: phase 0 is the read cycle, phase 1 the load cycle of an operation
+  assign fwd_done = unit_done(fwd_q.active, fwd_q.phase, fwd_q.edge_idx, fwd_q.dc, 1'b1);
+  assign bwd_done = unit_done(bwd_q.active, bwd_q.phase, bwd_q.edge_idx, bwd_q.dc, 1'b0);
+  assign merge_done = unit_done(merge_q.active, merge_q.phase, merge_q.edge_idx, merge_q.dc, 1'b0);
+  assign fwd_target = fwd_done ? store_after(fwd_ptr_q) : fwd_ptr_q;
+  assign bwd_target = bwd_done ? store_after(bwd_ptr_q) : bwd_ptr_q;
+  assign merge_target = merge_done ? store_after(merge_ptr_q) : merge_ptr_q;
+  assign fwd_go = (!fwd_q.active || fwd_done) && store_valid_q[fwd_target] && fwd_hit_q[fwd_target];
+  assign bwd_go = (!bwd_q.active || bwd_done) && store_valid_q[bwd_target] && bwd_hit_q[bwd_target];
+  assign merge_go = (!merge_q.active || merge_done) && store_valid_q[merge_target] &&
+      merge_hit_q[merge_target];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_q       <= '0;
+      bwd_q       <= '0;
+      merge_q     <= '0;
+      fwd_ptr_q   <= '0;
+      bwd_ptr_q   <= '0;
+      merge_ptr_q <= '0;
+    end else begin
+      fwd_ptr_q   <= fwd_target;
+      bwd_ptr_q   <= bwd_target;
+      merge_ptr_q <= merge_target;
+
+      if (fwd_go) begin
+        fwd_q <= '{
+            active: 1'b1,
+            store: fwd_target,
+            dc: store_dc_q[fwd_target],
+            offset: store_offset_q[fwd_target],
+            edge_idx: RW_BITS'(1),
+            phase: '0
+        };
+      end else begin
+        fwd_q <= unit_step(fwd_q, 1'b1);
+      end
+
+      if (bwd_go) begin
+        bwd_q <= '{
+            active: 1'b1,
+            store: bwd_target,
+            dc: store_dc_q[bwd_target],
+            offset: store_offset_q[bwd_target],
+            edge_idx: store_dc_q[bwd_target] - RW_BITS'(2),
+            phase: '0
+        };
+      end else begin
+        bwd_q <= unit_step(bwd_q, 1'b0);
+      end
+
+      if (merge_go) begin
+        merge_q <= '{
+            active: 1'b1,
+            store: merge_target,
+            dc: store_dc_q[merge_target],
+            offset: store_offset_q[merge_target],
+            edge_idx: store_dc_q[merge_target] - RW_BITS'(2),
+            phase: '0
+        };
+      end else begin
+        merge_q <= unit_step(merge_q, 1'b0);
+      end
+    end
+  end
+
+  // output sequencer
+  assign out_go   = !out_q.active && store_valid_q[out_ptr_q] && out_hit_q[out_ptr_q];
+  assign out_next = out_q.active && out_q.wait_count == time_t'(1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_q     <= '0;
+      out_ptr_q <= '0;
+    end else if (out_go) begin
+      out_q <= '{
+          active: 1'b1,
+          store: out_ptr_q,
+          dc: store_dc_q[out_ptr_q],
+          tag: store_tag_q[out_ptr_q],
+          edge_idx: store_dc_q[out_ptr_q] - RW_BITS'(2),
+          wait_count: OutFirstStep[store_dc_q[out_ptr_q]]
+      };
+    end else if (out_next) begin
+      if (out_q.edge_idx == '0) begin
+        out_q.active <= 1'b0;
+        out_ptr_q <= store_after(out_ptr_q);
+      end else begin
+        out_q.edge_idx   <= out_q.edge_idx - 1'b1;
+        out_q.wait_count <= OutStep[{out_q.dc, out_q.edge_idx}];
+      end
+    end else if (out_q.active) begin
+      out_q.wait_count <= out_q.wait_count - 1'b1;
+    end
+  end
+
+  // output buffer entries: a released entry can be refilled in the same cycle
+  assign buf_release = out_next && (out_q.edge_idx == '0 || Buffered[out_q.dc][out_q.edge_idx]);
+  assign merge_first_op = merge_q.edge_idx == merge_q.dc - RW_BITS'(2);
+
+  always_comb begin
+    logic [OUT_BUF_DEPTH-1:0] left;
+    buf_free = ~buf_busy_q;
+    if (buf_release) buf_free[buf_entry_q[out_q.store][out_q.edge_idx]] = 1'b1;
+    merge_entry = '0;
+    merge_entry_ok = 1'b0;
+    for (int entry = OUT_BUF_DEPTH - 1; entry >= 0; entry--) begin
+      if (buf_free[entry]) begin
+        merge_entry = OUT_BUF_BITS'(entry);
+        merge_entry_ok = 1'b1;
+      end
+    end
+    left = buf_free;
+    if (merge_wb_q.count == CountBits'(1)) left[merge_entry] = 1'b0;
+    bwd_entry = '0;
+    bwd_entry_ok = 1'b0;
+    for (int entry = OUT_BUF_DEPTH - 1; entry >= 0; entry--) begin
+      if (left[entry]) begin
+        bwd_entry = OUT_BUF_BITS'(entry);
+        bwd_entry_ok = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_wb_q    <= '0;
+      bwd_wb_q    <= '0;
+      merge_wb_q  <= '0;
+      buf_busy_q  <= '0;
+      buf_entry_q <= '0;
+    end else begin
+      fwd_wb_q   <= write_back_step(fwd_wb_q);
+      bwd_wb_q   <= write_back_step(bwd_wb_q);
+      merge_wb_q <= write_back_step(merge_wb_q);
+      if (cmd_next.fwd_start && fwd_q.edge_idx + RW_BITS'(3) <= fwd_q.dc) begin
+        fwd_wb_q <= '{count: CountBits'(Ecn), store: fwd_q.store, edge_idx: fwd_q.edge_idx};
+      end
+      if (cmd_next.bwd_start && bwd_q.edge_idx == RW_BITS'(1)) begin
+        bwd_wb_q <= '{
+            count: CountBits'(Ecn) + CountBits'(MergeVIn[bwd_q.dc]),
+            store: bwd_q.store,
+            edge_idx: '0
+        };
+      end
+      if (cmd_next.merge_start && Buffered[merge_q.dc][merge_q.edge_idx]) begin
+        merge_wb_q <= '{
+            count: CountBits'(Ecn),
+            store: merge_q.store,
+            edge_idx: merge_q.edge_idx
+        };
+      end
+
+      if (buf_release) buf_busy_q[buf_entry_q[out_q.store][out_q.edge_idx]] <= 1'b0;
+      if (cmd_next.buf_wr_merge) begin
+        buf_busy_q[merge_entry] <= 1'b1;
+        buf_entry_q[merge_wb_q.store][merge_wb_q.edge_idx] <= merge_entry;
+      end
+      if (cmd_next.buf_wr_bwd) begin
+        buf_busy_q[bwd_entry] <= 1'b1;
+        buf_entry_q[bwd_wb_q.store][0] <= bwd_entry;
+      end
+    end
+  end
+
+  // commands for the next cycle
+  always_comb begin
+    cmd_next = '0;
+
+    cmd_next.fwd_start = fwd_q.active && fwd_q.phase == PhaseBits'(1);
+    cmd_next.fwd_first = fwd_q.edge_idx == RW_BITS'(1);
+    cmd_next.fwd_offset = fwd_q.offset;
+
+    cmd_next.bwd_rd = bwd_q.active && bwd_q.phase == '0;
+    cmd_next.bwd_rd_addr = kl_bwd_addr(bwd_q.store, bwd_q.edge_idx - 1'b1);
+    cmd_next.bwd_start = bwd_q.active && bwd_q.phase == PhaseBits'(1);
+    cmd_next.bwd_first = bwd_q.edge_idx == bwd_q.dc - RW_BITS'(2);
+    cmd_next.bwd_offset = bwd_q.offset;
+
+    cmd_next.merge_rd = merge_q.active && merge_q.phase == '0 &&
+        !(merge_first_op && MergeUFwd[merge_q.dc]);
+    cmd_next.merge_rd_addr = kl_merge_addr(merge_q.store, merge_q.edge_idx - 1'b1);
+    cmd_next.merge_start = merge_q.active && merge_q.phase == PhaseBits'(1);
+    cmd_next.merge_u_fwd = merge_first_op && MergeUFwd[merge_q.dc];
+    if (!merge_first_op) cmd_next.merge_v = MERGE_V_BWD;
+    else if (MergeVIn[merge_q.dc]) cmd_next.merge_v = MERGE_V_IN;
+    else cmd_next.merge_v = MERGE_V_TAIL;
+    cmd_next.merge_offset = merge_q.offset;
+
+    cmd_next.merge_wr = fwd_wb_q.count == CountBits'(1);
+    cmd_next.merge_wr_addr = kl_merge_addr(fwd_wb_q.store, fwd_wb_q.edge_idx);
+    cmd_next.buf_wr_merge = merge_wb_q.count == CountBits'(1);
+    cmd_next.buf_merge_entry = merge_entry;
+    cmd_next.buf_wr_bwd = bwd_wb_q.count == CountBits'(1);
+    cmd_next.buf_bwd_entry = bwd_entry;
+
+    cmd_next.out_load = out_go || out_next;
+    if (out_go) cmd_next.out_src = OUT_FWD;
+    else if (buf_release) cmd_next.out_src = OUT_BUF;
+    else cmd_next.out_src = OUT_MERGE;
+    cmd_next.out_entry = buf_entry_q[out_q.store][out_q.edge_idx];
+  end
+
+  assign cmd = cmd_next;
+
+  // output control: beat_q describes the cycle after next, out_ctl_q the next one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q    <= '0;
+      out_ctl_q <= '0;
+    end else begin
+      out_ctl_q <= beat_q;
+      if (out_go) begin
+        beat_q <= '{
+            valid: 1'b1,
+            beat: '0,
+            edge_idx: store_dc_q[out_ptr_q] - 1'b1,
+            dc: store_dc_q[out_ptr_q],
+            tag: store_tag_q[out_ptr_q]
+        };
+      end else if (out_next) begin
+        beat_q <= '{
+            valid: 1'b1,
+            beat: '0,
+            edge_idx: out_q.edge_idx,
+            dc: out_q.dc,
+            tag: out_q.tag
+        };
+      end else if (beat_q.valid && beat_q.beat == BEAT_BITS'(MSG_LEN - 1)) begin
+        beat_q <= '0;
+      end else if (beat_q.valid) begin
+        beat_q.beat <= beat_q.beat + 1'b1;
+      end
+    end
+  end
+
+  assign out_ctl = out_ctl_q;
+
+`ifndef SYNTHESIS
+  logic [RW_BITS-1:0] in_edge_q;
+
+  always_ff @(posedge clk) begin
+    in_edge_q <= in_ctl.edge_idx;
+  end
+
+  /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept |-> !store_valid_q[alloc_ptr_q] ||
+      (age_q[alloc_ptr_q] > Life[store_dc_q[alloc_ptr_q]] && out_taken_q[alloc_ptr_q]))
+  else $error("kl_cnp_sched: reservation accepted without a free row store");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept |-> rsv_dc >= RW_BITS'(MinDc) && rsv_dc <= RW_BITS'(MaxDc) &&
+      in_busy_q <= time_t'(Lead) && fwd_busy_q <= FwdFirst && bwd_busy_q <= BwdFirst[rsv_dc] &&
+      merge_busy_q <= MergeFirst[rsv_dc] && out_busy_q <= OutFirst[rsv_dc])
+  else $error("kl_cnp_sched: reservation accepted while a unit is busy at the row's times");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_ctl.valid |-> store_valid_q[in_store] && in_ctl.dc == in_dc && in_ctl.edge_idx < in_dc &&
+      age_q[in_store] == time_t'(Lead + 1) + time_t'({in_ctl.edge_idx, in_ctl.beat}))
+  else $error("kl_cnp_sched: input beat outside a reserved row's input slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    store_valid_q[in_store] && age_q[in_store] > time_t'(Lead) &&
+      age_q[in_store] <= time_t'(Lead) + time_t'({in_dc, BEAT_BITS'(0)}) |-> in_ctl.valid)
+  else $error("kl_cnp_sched: input beat of a reserved row missing");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_next.out_load |-> !beat_q.valid || beat_q.beat == BEAT_BITS'(MSG_LEN - 1))
+  else $error("kl_cnp_sched: output port collision");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_cmd_q.fifo_push || in_cmd_q.bwd_wr || in_cmd_q.merge_wr || in_cmd_q.tail |->
+      in_last && in_ctl.edge_idx == in_edge_q)
+  else $error("kl_cnp_sched: input message cut short before its last beat");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!cmd_next.buf_wr_merge || merge_entry_ok) && (!cmd_next.buf_wr_bwd || bwd_entry_ok))
+  else $error("kl_cnp_sched: output buffer overflow");
+
+  // Every unit must be free and next in line when a row reaches its fixed start
+  for (genvar store = 0; store < ROW_STORES; store++) begin : g_store_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+      store_valid_q[store] && age_q[store] == FwdGoAge |-> fwd_go && fwd_target == store)
+    else $error("kl_cnp_sched: forward unit not free at row start");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      store_valid_q[store] && age_q[store] == BwdGoAge[store_dc_q[store]] |->
+        bwd_go && bwd_target == store)
+    else $error("kl_cnp_sched: backward unit not free at row start");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      store_valid_q[store] && age_q[store] == MergeGoAge[store_dc_q[store]] |->
+        merge_go && merge_target == store)
+    else $error("kl_cnp_sched: merge unit not free at row start");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      store_valid_q[store] && !out_taken_q[store] &&
+        age_q[store] == OutGoAge[store_dc_q[store]] |-> out_go && out_ptr_q == store)
+    else $error("kl_cnp_sched: output port not free at row start");
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
