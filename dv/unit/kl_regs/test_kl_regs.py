@@ -1,0 +1,800 @@
+# Testbench of kl_regs: register access, code commit, interrupts and reset
+import os
+import random
+from pathlib import Path
+
+import cocotb
+import galois
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
+
+import kl_sim
+from klmodel import code as codes
+from klmodel import job
+
+CLK_NS = 10
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[2]
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_regs"
+SOURCES = ["rtl/kl_regs.f"]
+
+GF = galois.GF(2**6, irreducible_poly="x^6+x+1")
+
+# CODE_ENTRY reads wait for the RAM clear after reset: 768 cycles
+CLEAR_CYCLES = 800
+
+# kl_code_t fields from the least significant end
+CODE_FIELDS = [
+    ("closing", 6),
+    ("weight", 12 * 6),
+    ("row_weight", 12 * 4),
+    ("buf_len", 13),
+    ("k0", 4 * 12),
+    ("shorten", 9),
+    ("punct", 9),
+    ("mb", 5),
+    ("nb", 6),
+    ("z", 7),
+    ("valid", 1),
+]
+CODE_BITS = sum(width for _, width in CODE_FIELDS)
+
+
+def code_bus(dut, index):
+    value = int(dut.codes.value) >> (CODE_BITS * index)
+    fields = {}
+    for name, width in CODE_FIELDS:
+        fields[name] = value & ((1 << width) - 1)
+        value >>= width
+    fields["weight"] = [(fields["weight"] >> (6 * j)) & 0x3F for j in range(12)]
+    fields["row_weight"] = [(fields["row_weight"] >> (4 * j)) & 0xF for j in range(12)]
+    fields["k0"] = [(fields["k0"] >> (12 * r)) & 0xFFF for r in range(4)]
+    return fields
+
+
+async def start_reset(dut):
+    """Assert reset with a falling edge, whatever value the simulator gave rst_n, before the clock runs."""
+    dut.rst_n.value = 1
+    await Timer(1, unit="ns")
+    dut.rst_n.value = 0
+
+
+class Lite:
+    """AXI4-Lite manager that drives and samples on the falling edge."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.clk = dut.clk
+
+    def idle(self):
+        dut = self.dut
+        for name in ("awvalid", "wvalid", "arvalid"):
+            getattr(dut, f"s_axil_{name}").value = 0
+        dut.s_axil_bready.value = 0
+        dut.s_axil_rready.value = 0
+        dut.s_axil_awaddr.value = 0
+        dut.s_axil_awprot.value = 0
+        dut.s_axil_wdata.value = 0
+        dut.s_axil_wstrb.value = 0
+        dut.s_axil_araddr.value = 0
+        dut.s_axil_arprot.value = 0
+
+    async def _send(self, channels):
+        """Hold each (valid, ready) pair until its handshake, from the current falling edge."""
+        for valid, _ in channels:
+            valid.value = 1
+        pending = list(channels)
+        while pending:
+            fired = [pair for pair in pending if pair[1].value == 1]
+            await FallingEdge(self.clk)
+            for pair in fired:
+                pair[0].value = 0
+                pending.remove(pair)
+
+    async def _response(self, valid, ready):
+        ready.value = 1
+        while valid.value != 1:
+            await FallingEdge(self.clk)
+        await FallingEdge(self.clk)
+        ready.value = 0
+
+    async def write(self, addr, data, strb=0xF):
+        dut = self.dut
+        await FallingEdge(self.clk)
+        dut.s_axil_awaddr.value = addr
+        dut.s_axil_wdata.value = data & 0xFFFFFFFF
+        dut.s_axil_wstrb.value = strb
+        await self._send(
+            [(dut.s_axil_awvalid, dut.s_axil_awready), (dut.s_axil_wvalid, dut.s_axil_wready)]
+        )
+        dut.s_axil_bready.value = 1
+        while dut.s_axil_bvalid.value != 1:
+            await FallingEdge(self.clk)
+        assert int(dut.s_axil_bresp.value) == 0
+        await FallingEdge(self.clk)
+        dut.s_axil_bready.value = 0
+
+    async def read(self, addr):
+        dut = self.dut
+        await FallingEdge(self.clk)
+        dut.s_axil_araddr.value = addr
+        await self._send([(dut.s_axil_arvalid, dut.s_axil_arready)])
+        dut.s_axil_rready.value = 1
+        while dut.s_axil_rvalid.value != 1:
+            await FallingEdge(self.clk)
+        value = int(dut.s_axil_rdata.value)
+        assert int(dut.s_axil_rresp.value) == 0
+        await FallingEdge(self.clk)
+        dut.s_axil_rready.value = 0
+        return value
+
+
+def quiet_inputs(dut):
+    dut.dec_entry_req.value = 0
+    dut.dec_entry_req_valid.value = 0
+    dut.enc_entry_req.value = 0
+    dut.enc_entry_req_valid.value = 0
+    dut.slot_valid.value = 0
+    dut.ring_tail.value = 0
+    dut.ring_disable.value = 0
+    dut.cpl_head.value = 0
+    dut.code_in_use.value = 0
+    dut.cpl_written.value = 0
+    dut.cpl_write_err.value = 0
+    dut.desc_err.value = 0
+    dut.idle.value = 1
+
+
+async def start(dut, clear=True):
+    lite = Lite(dut)
+    lite.idle()
+    quiet_inputs(dut)
+    await start_reset(dut)
+    cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start(start_high=False))
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    if clear:
+        await ClockCycles(dut.clk, CLEAR_CYCLES)
+    return lite
+
+
+def all_addresses():
+    addresses = list(range(0, 0x60, 4)) + [job.CODE_ENTRY + 4 * e for e in (0, 1, 47)]
+    for ring in range(job.RINGS):
+        addresses += [0x200 + ring * job.RING_STRIDE + 4 * reg for reg in range(8)]
+    addresses += list(range(0x280, 0x2A0, 4))
+    addresses += [0x060, 0x0FC, 0x1C0, 0x1FC, 0x2A0, 0x3FC, 0xFFC]
+    return addresses
+
+
+def model_read(model, addr):
+    # registers that only hardware moves read 0 here, which is what the inputs drive
+    return model.read(addr) if addr != job.ABORT else 0
+
+
+@cocotb.test(timeout_time=12_000 * CLK_NS, timeout_unit="ns")
+async def reset_values_and_access(dut):
+    lite = await start(dut)
+    model = job.Registers()
+
+    for addr in all_addresses():
+        assert await lite.read(addr) == model_read(model, addr), f"reset value at {addr:#05x}"
+
+    # write ones, then zeros, and compare with the register model
+    for pattern in (0xFFFF_FFFF, 0x0000_0000, 0x5A5A_A5A5):
+        for addr in all_addresses():
+            if addr in (job.CODE_CTRL, job.ABORT, job.FLUSH, job.SLOT_INVALIDATE, job.CPL_SIZE):
+                continue
+            if addr in (job.IRQ_STATUS,):
+                continue
+            await lite.write(addr, pattern)
+            model.write(addr, pattern)
+            got = await lite.read(addr)
+            assert got == model_read(model, addr), f"{addr:#05x} after writing {pattern:#010x}: {got:#x}"
+
+
+@cocotb.test(timeout_time=4_000 * CLK_NS, timeout_unit="ns")
+async def cpl_size_access(dut):
+    lite = await start(dut, clear=False)
+    model = job.Registers()
+    for pattern in (0x0000_0007, 0xFFFF_FFFF):
+        await lite.write(job.CPL_SIZE, pattern)
+        model.write(job.CPL_SIZE, pattern)
+        assert await lite.read(job.CPL_SIZE) == model.read(job.CPL_SIZE)
+
+
+@cocotb.test(timeout_time=6_000 * CLK_NS, timeout_unit="ns")
+async def byte_strobes(dut):
+    lite = await start(dut)
+    model = job.Registers()
+    rng = random.Random(3)
+    targets = [job.CNP_OFFSET, job.IRQ_COALESCE, job.CODE_DIM, job.CODE_RM, job.CODE_K0_01,
+               job.CODE_ENTRY + 8, job.RING_HEAD + 0x40, job.RING_BASE_HI + 0x20, job.CPL_BASE_LO,
+               job.DEF_ITER]
+    for _ in range(60):
+        addr = rng.choice(targets)
+        data = rng.getrandbits(32)
+        strb = rng.randrange(16)
+        await lite.write(addr, data, strb)
+        model.write(addr, data, strb)
+        assert await lite.read(addr) == model.read(addr), f"{addr:#05x} {data:#x} strobe {strb:#x}"
+
+
+@cocotb.test(timeout_time=4_000 * CLK_NS, timeout_unit="ns")
+async def ring_base_locked_while_enabled(dut):
+    lite = await start(dut, clear=False)
+    model = job.Registers()
+    ring = 2
+    base = ring * job.RING_STRIDE
+    steps = [
+        (job.RING_BASE_LO + base, 0x1234_5660),
+        (job.RING_SIZE + base, 5),
+        (job.RING_HEAD + base, 7),
+        (job.RING_CTRL + base, 1),
+        (job.RING_BASE_LO + base, 0xFFFF_FFE0),
+        (job.RING_BASE_HI + base, 0xABCD),
+        (job.RING_SIZE + base, 9),
+        (job.RING_CTRL + base, 0),
+        (job.RING_SIZE + base, 3),
+    ]
+    for addr, data in steps:
+        await lite.write(addr, data)
+        model.write(addr, data)
+        for reg in (job.RING_BASE_LO, job.RING_BASE_HI, job.RING_SIZE, job.RING_HEAD, job.RING_CTRL):
+            assert await lite.read(reg + base) == model.read(reg + base), f"{reg + base:#05x}"
+
+
+@cocotb.test(timeout_time=2_000 * CLK_NS, timeout_unit="ns")
+async def hardware_inputs(dut):
+    lite = await start(dut, clear=False)
+    dut.ring_tail.value = (0x1111 << 45) | (0x2222 << 30) | (0x3333 << 15) | 0x4444
+    dut.cpl_head.value = 0x5555
+    dut.slot_valid.value = 0x8000_0001
+    dut.idle.value = 0
+    for ring, tail in enumerate((0x4444, 0x3333, 0x2222, 0x1111)):
+        assert await lite.read(job.RING_TAIL + ring * job.RING_STRIDE) == tail
+    assert await lite.read(job.CPL_HEAD) == 0x5555
+    assert await lite.read(job.SLOT_VALID) == 0x8000_0001
+    assert await lite.read(job.STATUS) == 0
+    dut.idle.value = 1
+    assert await lite.read(job.STATUS) == 1
+
+    # a descriptor read error clears the ring's enable
+    await lite.write(job.RING_CTRL + job.RING_STRIDE, 1)
+    await FallingEdge(dut.clk)
+    dut.ring_disable.value = 0b0010
+    await FallingEdge(dut.clk)
+    dut.ring_disable.value = 0
+    assert await lite.read(job.RING_CTRL + job.RING_STRIDE) == 0
+
+
+async def pulse(dut, signal, cycles=1):
+    await FallingEdge(dut.clk)
+    signal.value = 1
+    for _ in range(cycles):
+        await FallingEdge(dut.clk)
+    signal.value = 0
+
+
+@cocotb.test(timeout_time=3_000 * CLK_NS, timeout_unit="ns")
+async def w1c_against_hardware_set(dut):
+    lite = await start(dut, clear=False)
+    await pulse(dut, dut.desc_err)
+    await pulse(dut, dut.cpl_write_err)
+    assert await lite.read(job.IRQ_STATUS) == 0b110
+
+    # clear both while hardware sets DESC_ERR in the cycle the write lands
+    async def set_on_write():
+        while True:
+            await FallingEdge(dut.clk)
+            if dut.u_irq.clear_valid.value == 1:
+                dut.desc_err.value = 1
+                await FallingEdge(dut.clk)
+                dut.desc_err.value = 0
+                return
+
+    watcher = cocotb.start_soon(set_on_write())
+    await lite.write(job.IRQ_STATUS, 0b110)
+    await watcher
+    assert await lite.read(job.IRQ_STATUS) == 0b100
+
+    # a plain clear
+    await lite.write(job.IRQ_STATUS, 0b100)
+    assert await lite.read(job.IRQ_STATUS) == 0
+
+    # irq follows IRQ_STATUS & IRQ_ENABLE
+    await lite.write(job.IRQ_ENABLE, 0b100)
+    await pulse(dut, dut.desc_err)
+    await ClockCycles(dut.clk, 2)
+    assert dut.irq.value == 1
+    await lite.write(job.IRQ_ENABLE, 0b011)
+    await ClockCycles(dut.clk, 2)
+    assert dut.irq.value == 0
+
+
+@cocotb.test(timeout_time=3_000 * CLK_NS, timeout_unit="ns")
+async def read_and_write_in_one_cycle(dut):
+    lite = await start(dut, clear=False)
+    for addr, old, new in ((job.CNP_OFFSET, 12, 0x55), (job.RING_HEAD, 0, 0x123), (job.CODE_DIM, 0, 0x30620)):
+        await FallingEdge(dut.clk)
+        dut.s_axil_awaddr.value = addr
+        dut.s_axil_wdata.value = new
+        dut.s_axil_wstrb.value = 0xF
+        dut.s_axil_araddr.value = addr
+        for name in ("awvalid", "wvalid", "arvalid"):
+            assert getattr(dut, f"s_axil_{name.replace('valid', 'ready')}").value == 1
+            getattr(dut, f"s_axil_{name}").value = 1
+        await FallingEdge(dut.clk)
+        for name in ("awvalid", "wvalid", "arvalid"):
+            getattr(dut, f"s_axil_{name}").value = 0
+        dut.s_axil_rready.value = 1
+        dut.s_axil_bready.value = 1
+        read_value = None
+        wrote = False
+        for _ in range(20):
+            if dut.s_axil_rvalid.value == 1:
+                read_value = int(dut.s_axil_rdata.value)
+            if dut.s_axil_bvalid.value == 1:
+                wrote = True
+            await FallingEdge(dut.clk)
+        dut.s_axil_rready.value = 0
+        dut.s_axil_bready.value = 0
+        assert wrote
+        assert read_value == old, f"{addr:#05x}: read {read_value}, expected the old value {old}"
+        assert await lite.read(addr) == new
+
+
+async def program(lite, index, code):
+    dim, rm, k0_01, k0_23, entries = job.code_register_values(code)
+    await lite.write(job.CODE_SEL, index)
+    await lite.write(job.CODE_DIM, dim)
+    await lite.write(job.CODE_RM, rm)
+    await lite.write(job.CODE_K0_01, k0_01)
+    await lite.write(job.CODE_K0_23, k0_23)
+    for entry, word in enumerate(entries):
+        await lite.write(job.CODE_ENTRY + 4 * entry, word)
+
+
+async def commit(lite, dut):
+    await lite.write(job.CODE_CTRL, job.CODE_COMMIT)
+    for _ in range(100):
+        status = await lite.read(job.CODE_STATUS)
+        if not status & 2:
+            return status
+        await ClockCycles(dut.clk, 5)
+    raise AssertionError("commit still busy")
+
+
+def expected_bus(code):
+    weights = code.weights or []
+    rows = [sum(1 for row, *_ in code.entries if row == r) for r in range(code.mb)]
+    return {
+        "valid": 1,
+        "z": code.z,
+        "nb": code.nb,
+        "mb": code.mb,
+        "punct": code.punct,
+        "shorten": code.shorten,
+        "k0": list(code.k0),
+        "buf_len": code.buf_len,
+        "row_weight": rows + [0] * (12 - len(rows)),
+        "weight": list(weights) + [0] * (12 - len(weights)),
+        "closing": code.closing,
+    }
+
+
+def galois_closing(code):
+    """Closing value recomputed with galois, as a cross-check of the model."""
+    first = code.nb - code.mb
+    coef = {(row, col - first): GF(value) for row, col, _, value in code.entries if col >= first}
+    mb = code.mb
+    w = GF(1)
+    for j in range(mb - 1):
+        w = w * coef[(j, j)] / coef[(j + 1, j)]
+    return int(w * coef[(mb - 1, mb - 1)] + coef[(0, mb - 1)])
+
+
+def mutants(base):
+    """Codes derived from a legal code, one per refuse reason the model gives."""
+    entries = [list(entry) for entry in base.entries]
+    first = base.nb - base.mb
+
+    def make(entry_list=None, **changes):
+        fields = dict(z=base.z, nb=base.nb, mb=base.mb, punct=base.punct, shorten=base.shorten, k0=base.k0)
+        fields.update(changes)
+        return codes.Code(fields["z"], fields["nb"], fields["mb"], entry_list or entries,
+                          punct=fields["punct"], shorten=fields["shorten"], k0=fields["k0"])
+
+    found = []
+    found.append(make(z=40))
+    swapped = [list(e) for e in entries]
+    swapped[0], swapped[1] = swapped[1], swapped[0]
+    found.append(make(swapped))
+    same = [list(e) for e in entries]
+    same[1][0:2] = same[0][0:2]
+    found.append(make(same))
+    column = [list(e) for e in entries]
+    column[0][1] = column[1][1]
+    found.append(make(sorted(column)))
+    coef_zero = [list(e) for e in entries]
+    coef_zero[2][3] = 0
+    found.append(make(coef_zero))
+    shift = [list(e) for e in entries]
+    parity = next(i for i, e in enumerate(shift) if e[1] >= first)
+    shift[parity][2] = 1
+    found.append(make(shift))
+    singular = [list(e) for e in entries]
+    b0 = next(i for i, e in enumerate(singular) if e[0] == 0 and e[1] == base.nb - 1)
+    for value in range(1, 64):
+        singular[b0][3] = value
+        if make(singular).check() == codes.SINGULAR:
+            break
+    found.append(make(singular))
+    found.append(make(k0=(0, 0, base.buf_len, 0)))
+    found.append(make(punct=base.k // 2, shorten=base.k - base.k // 2))
+    return found
+
+
+@cocotb.test(timeout_time=400_000 * CLK_NS, timeout_unit="ns")
+async def commit_every_code(dut):
+    lite = await start(dut)
+    candidates = [(name, codes.load(name)) for name in codes.names()]
+    candidates += [(f"mutant{i}", c) for i, c in enumerate(mutants(codes.load("n192_r12")))]
+    reasons_seen = set()
+    index = 0
+    for name, code in candidates:
+        expected = code.check()
+        await program(lite, index, code)
+        status = await commit(lite, dut)
+        reason = (status >> 4) & 0xF
+        assert reason == expected, f"{name}: reason {reason}, model {expected}"
+        assert status & 1 == int(expected == codes.ACCEPTED), f"{name}: valid bit"
+        reasons_seen.add(reason)
+        if expected == codes.ACCEPTED:
+            assert galois_closing(code) == code.closing
+            bus = code_bus(dut, index)
+            for field, value in expected_bus(code).items():
+                assert bus[field] == value, f"{name}: codes.{field} = {bus[field]}, model {value}"
+            assert int(dut.code_valid.value) >> index & 1
+            index += 1
+    assert reasons_seen >= set(range(0, 10)), f"reasons covered: {sorted(reasons_seen)}"
+
+
+@cocotb.test(timeout_time=40_000 * CLK_NS, timeout_unit="ns")
+async def commit_refused_and_invalidate(dut):
+    lite = await start(dut)
+    code = codes.load("n192_r12")
+    model = job.Registers()
+    await program(lite, 3, code)
+    await commit(lite, dut)
+    model.table.load(3, code)
+    model.values[job.CODE_SEL] = 3
+
+    # a valid code is read-only and refuses a second commit
+    await lite.write(job.CODE_DIM, 0)
+    model.write(job.CODE_DIM, 0)
+    await lite.write(job.CODE_ENTRY, 0)
+    model.write(job.CODE_ENTRY, 0)
+    await lite.write(job.CODE_CTRL, job.CODE_COMMIT)
+    model.write(job.CODE_CTRL, job.CODE_COMMIT)
+    for addr in (job.CODE_DIM, job.CODE_ENTRY, job.CODE_STATUS, job.CODE_VALID):
+        assert await lite.read(addr) == model.read(addr), f"{addr:#05x}"
+
+    # INVALIDATE with a job still on the code: invalid at once, busy and read-only until it leaves
+    dut.code_in_use.value = 1 << 3
+    await lite.write(job.CODE_CTRL, job.CODE_INVALIDATE)
+    model.write(job.CODE_CTRL, job.CODE_INVALIDATE)
+    assert await lite.read(job.CODE_VALID) == 0
+    assert await lite.read(job.CODE_STATUS) == model.read(job.CODE_STATUS) | 2
+    await lite.write(job.CODE_DIM, 0)
+    assert await lite.read(job.CODE_DIM) == model.read(job.CODE_DIM)
+    await lite.write(job.CODE_CTRL, job.CODE_COMMIT)
+    assert (await lite.read(job.CODE_STATUS) >> 4) == codes.BUSY
+    dut.code_in_use.value = 0
+    assert await lite.read(job.CODE_STATUS) & 2 == 0
+
+    # the code can then be committed again
+    status = await commit(lite, dut)
+    assert status == 1
+
+
+@cocotb.test(timeout_time=40_000 * CLK_NS, timeout_unit="ns")
+async def commit_while_commit_runs(dut):
+    lite = await start(dut)
+    await program(lite, 5, codes.load("n384_r56"))
+    await program(lite, 6, codes.load("n192_r12"))
+    await lite.write(job.CODE_SEL, 5)
+    await lite.write(job.CODE_CTRL, job.CODE_COMMIT)
+    await lite.write(job.CODE_SEL, 6)
+    await lite.write(job.CODE_CTRL, job.CODE_COMMIT)
+    assert await lite.read(job.CODE_STATUS) == codes.BUSY << 4
+    await lite.write(job.CODE_SEL, 5)
+    for _ in range(100):
+        status = await lite.read(job.CODE_STATUS)
+        if not status & 2:
+            break
+    assert status == 1
+
+
+async def entry_reader(dut, port, requests, responses):
+    req = getattr(dut, f"{port}_entry_req")
+    valid = getattr(dut, f"{port}_entry_req_valid")
+    ready = getattr(dut, f"{port}_entry_req_ready")
+    rsp_valid = getattr(dut, f"{port}_entry_rsp_valid")
+    rsp = getattr(dut, f"{port}_entry_rsp")
+    rng = random.Random(port)
+    pending = list(requests)
+
+    async def collect():
+        while len(responses) < len(requests):
+            await FallingEdge(dut.clk)
+            if rsp_valid.value == 1:
+                responses.append(int(rsp.value))
+
+    collector = cocotb.start_soon(collect())
+    await FallingEdge(dut.clk)
+    asserted = False
+    while pending:
+        if asserted or rng.random() < 0.7:
+            code, index = pending[0]
+            req.value = (code << 6) | index
+            valid.value = 1
+            asserted = True
+            await ReadOnly()
+            taken = ready.value == 1
+            await FallingEdge(dut.clk)
+            if taken:
+                pending.pop(0)
+                valid.value = 0
+                asserted = False
+        else:
+            await FallingEdge(dut.clk)
+    await collector
+
+
+@cocotb.test(timeout_time=60_000 * CLK_NS, timeout_unit="ns")
+async def entry_ports(dut):
+    lite = await start(dut)
+    table = {}
+    for index, name in ((1, "n192_r12"), (9, "n384_r56")):
+        code = codes.load(name)
+        await program(lite, index, code)
+        await commit(lite, dut)
+        table[index] = code
+
+    rng = random.Random(7)
+    dec_requests = [(c, rng.randrange(2 * table[c].nb)) for c in rng.choices([1, 9], k=150)]
+    enc_requests = [(c, rng.randrange(2 * table[c].nb)) for c in rng.choices([1, 9], k=150)]
+    dec_responses, enc_responses = [], []
+
+    # register reads of the entries compete with both ports
+    async def lite_reads():
+        await lite.write(job.CODE_SEL, 9)
+        for entry in range(0, 48, 5):
+            word = await lite.read(job.CODE_ENTRY + 4 * entry)
+            assert word == job.code_register_values(table[9])[4][entry]
+
+    reads = cocotb.start_soon(lite_reads())
+    dec = cocotb.start_soon(entry_reader(dut, "dec", dec_requests, dec_responses))
+    enc = cocotb.start_soon(entry_reader(dut, "enc", enc_requests, enc_responses))
+    await dec
+    await enc
+    await reads
+
+    for requests, responses in ((dec_requests, dec_responses), (enc_requests, enc_responses)):
+        assert len(responses) == len(requests)
+        for (code, index), value in zip(requests, responses):
+            row, col, shift, coef = table[code].entries[index]
+            assert value == (row << 17) | (col << 12) | (shift << 6) | coef, f"code {code} entry {index}"
+
+
+def coalesce_reference(events, count, timer, cycles):
+    """Cycles at which IRQ_STATUS.CPL becomes visible, given record pulses at the listed cycles."""
+    target = count or 1
+    pending = 0
+    first = None
+    sets = []
+    for cycle in range(cycles):
+        if cycle in events:
+            pending += 1
+            if pending == 1:
+                first = cycle
+        fire = pending and (pending >= target or (timer and cycle - first + 1 >= timer))
+        if fire:
+            sets.append(cycle + 1)
+            pending = 0
+    return sets
+
+
+@cocotb.test(timeout_time=20_000 * CLK_NS, timeout_unit="ns")
+async def interrupt_coalescing(dut):
+    lite = await start(dut, clear=False)
+    await lite.write(job.IRQ_ENABLE, 1)
+    rng = random.Random(11)
+    for count, timer in ((0, 0), (1, 0), (4, 0), (3, 25), (200, 40), (6, 1), (2, 7)):
+        await lite.write(job.IRQ_COALESCE, count | timer << 16)
+        await lite.write(job.IRQ_STATUS, 1)
+        events = sorted(rng.sample(range(5, 300), 30))
+        expected = coalesce_reference(set(events), count, timer, 400)
+        await FallingEdge(dut.clk)
+        seen = []
+        for cycle in range(400):
+            dut.cpl_written.value = int(cycle in events)
+            await ReadOnly()
+            if dut.u_irq.cpl_set.value == 1:
+                seen.append(cycle + 1)
+            await FallingEdge(dut.clk)
+        dut.cpl_written.value = 0
+        assert seen == expected, f"COUNT {count} TIMER {timer}: {seen} != {expected}"
+        if expected:
+            assert await lite.read(job.IRQ_STATUS) & 1
+            assert dut.irq.value == 1
+        # records still counted when the test moves on are flushed by a count of 1
+        await lite.write(job.IRQ_COALESCE, 1)
+        await pulse(dut, dut.cpl_written)
+
+
+@cocotb.test(timeout_time=3_000 * CLK_NS, timeout_unit="ns")
+async def access_right_after_reset(dut):
+    lite = Lite(dut)
+    lite.idle()
+    quiet_inputs(dut)
+    await start_reset(dut)
+    cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start(start_high=False))
+    await ClockCycles(dut.clk, 2)
+    await FallingEdge(dut.clk)
+
+    # offer a write and a read while reset is low and in the first cycle after it
+    dut.s_axil_awaddr.value = job.CNP_OFFSET
+    dut.s_axil_wdata.value = 0x21
+    dut.s_axil_wstrb.value = 0xF
+    dut.s_axil_araddr.value = job.ID
+    dut.s_axil_awvalid.value = 1
+    dut.s_axil_wvalid.value = 1
+    dut.s_axil_arvalid.value = 1
+    for _ in range(2):
+        assert dut.s_axil_awready.value == 0
+        assert dut.s_axil_wready.value == 0
+        assert dut.s_axil_arready.value == 0
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    assert dut.s_axil_awready.value == 0 and dut.s_axil_arready.value == 0
+    pending = {"aw": True, "w": True, "ar": True}
+    for _ in range(10):
+        fired = [name for name in pending if pending[name] and getattr(dut, f"s_axil_{name}ready").value == 1]
+        await FallingEdge(dut.clk)
+        for name in fired:
+            pending[name] = False
+            getattr(dut, f"s_axil_{name}valid").value = 0
+    assert not any(pending.values())
+    dut.s_axil_rready.value = 1
+    dut.s_axil_bready.value = 1
+    read_value = None
+    for _ in range(10):
+        if dut.s_axil_rvalid.value == 1:
+            read_value = int(dut.s_axil_rdata.value)
+        await FallingEdge(dut.clk)
+    assert read_value == job.ID_VALUE
+    dut.s_axil_rready.value = 0
+    dut.s_axil_bready.value = 0
+    assert await lite.read(job.CNP_OFFSET) == 0x21
+
+    # CODE_ENTRY waits for the RAM clear and then reads 0
+    await lite.write(job.CODE_ENTRY + 4 * 47, 0xFFFF_FFFF)
+    assert await lite.read(job.CODE_ENTRY + 4 * 47) == job.Registers.ENTRY_MASK
+    assert await lite.read(job.CODE_ENTRY + 4 * 46) == 0
+
+
+def run(testcase=None, sim=None, name="default"):
+    kl_sim.run_cocotb(
+        toplevel="kl_regs",
+        sources=SOURCES,
+        test_module="test_kl_regs",
+        test_dir=HERE,
+        build_dir=BUILD / name,
+        seed=21,
+        testcase=testcase,
+        sim=sim,
+    )
+    # assertion messages do not always end the simulator with an error code
+    log = BUILD / name / kl_sim._sim_name(sim) / "sim.log"
+    errors = [line for line in log.read_text(errors="replace").splitlines()
+              if line.lstrip().startswith(("ERROR", "%Error"))]
+    assert not errors, "\n".join(errors[:10])
+
+
+REGS_TESTS = [
+    "reset_values_and_access", "byte_strobes", "ring_base_locked_while_enabled", "hardware_inputs",
+    "w1c_against_hardware_set", "read_and_write_in_one_cycle", "commit_every_code",
+    "commit_refused_and_invalidate", "commit_while_commit_runs", "entry_ports", "interrupt_coalescing",
+    "access_right_after_reset",
+]
+
+
+@pytest.mark.unit
+def test_kl_regs():
+    run(testcase=REGS_TESTS)
+
+
+@pytest.mark.unit
+@pytest.mark.known_issue("the register model ignores CPL_SIZE writes, which the specification makes RW")
+def test_kl_regs_cpl_size():
+    run(testcase="cpl_size_access", name="cpl_size")
+
+
+@pytest.mark.unit
+def test_kl_regs_verilator():
+    run(sim="verilator", name="verilator", testcase=REGS_TESTS)
+
+
+HEADER_PROBE = r"""
+#include <stdio.h>
+#include <string.h>
+#include "klatovy_ldpc_regs.h"
+
+int main(void) {
+  kl_desc_t desc;
+  kl_cpl_t cpl;
+  memset(&desc, 0, sizeof desc);
+  desc.word0 = (0x1234u << KL_DESC_TAG_SHIFT) | (KL_OP_ENCODE << KL_DESC_OP_SHIFT) | (9u << KL_DESC_CODE_SHIFT) |
+               (2u << KL_DESC_RV_SHIFT) | (17u << KL_DESC_SLOT_SHIFT) | KL_DESC_COMBINE;
+  desc.word1 = (7u << KL_DESC_ITER_SHIFT) | (4000u << KL_DESC_E_SHIFT);
+  desc.in_addr = 0x1122334455667788ull;
+  desc.out_addr = 0x99AABBCCDDEEFF00ull;
+  const unsigned char *bytes = (const unsigned char *)&desc;
+  printf("desc");
+  for (unsigned i = 0; i < sizeof desc; i++) printf(" %u", bytes[i]);
+  printf("\n");
+  memset(&cpl, 0, sizeof cpl);
+  cpl.word0 = (0xBEEFu << KL_CPL_TAG_SHIFT) | (3u << KL_CPL_RING_SHIFT) | KL_CPL_COMBINED |
+              (KL_ST_FLUSHED << KL_CPL_STATUS_SHIFT);
+  cpl.word1 = (513u << KL_CPL_INDEX_SHIFT) | (29u << KL_CPL_ITERS_SHIFT);
+  cpl.word2 = 700u << KL_CPL_WEIGHT_SHIFT;
+  cpl.word3 = KL_CPL_PHASE;
+  bytes = (const unsigned char *)&cpl;
+  printf("cpl");
+  for (unsigned i = 0; i < sizeof cpl; i++) printf(" %u", bytes[i]);
+  printf("\n");
+  printf("regs %u %u %u %u %u %u %u %u %u %u %u %u\n", KL_ID, KL_IRQ_COALESCE, KL_SLOT_VALID, KL_CODE_STATUS,
+         KL_CODE_ENTRY(47), KL_RING_BASE_LO(3), KL_RING_TAIL(2), KL_RING_CTRL(1), KL_CPL_BASE_LO, KL_CPL_HEAD,
+         KL_CPL_CTRL, KL_ID_VALUE);
+  printf("entry %u\n", KL_ENTRY(11, 23, 63, 62));
+  printf("reasons %u %u %u\n", KL_REASON_DIMENSIONS, KL_REASON_RATE_MATCH, KL_REASON_BUSY);
+  return 0;
+}
+"""
+
+
+@pytest.mark.unit
+def test_register_header(tmp_path):
+    """The C header agrees with the register map, descriptor and record of the model."""
+    import shutil
+    import subprocess
+
+    compiler = shutil.which("cc") or shutil.which("gcc")
+    assert compiler, "no C compiler for the header check"
+    source = tmp_path / "probe.c"
+    source.write_text(HEADER_PROBE)
+    binary = tmp_path / "probe"
+    subprocess.run([compiler, "-std=c99", "-Wall", "-Werror", "-I", str(REPO / "sw"), str(source), "-o",
+                    str(binary)], check=True)
+    lines = dict(line.split(" ", 1) for line in subprocess.run(
+        [str(binary)], check=True, capture_output=True, text=True).stdout.splitlines())
+
+    desc = job.Descriptor(tag=0x1234, op=job.ENCODE, code=9, rv=2, slot=17, combine=1, iter_limit=7, e_bits=4000,
+                          in_addr=0x1122334455667788, out_addr=0x99AABBCCDDEEFF00)
+    assert bytes(int(b) for b in lines["desc"].split()) == desc.pack()
+    record = job.Completion(tag=0xBEEF, ring=3, status=job.FLUSHED, index=513, combined=1, iterations=29,
+                            weight=700, phase=1)
+    assert bytes(int(b) for b in lines["cpl"].split()) == record.pack()
+    assert [int(v) for v in lines["regs"].split()] == [
+        job.ID, job.IRQ_COALESCE, job.SLOT_VALID, job.CODE_STATUS, job.CODE_ENTRY + 4 * 47,
+        job.RING_BASE_LO + 3 * job.RING_STRIDE, job.RING_TAIL + 2 * job.RING_STRIDE,
+        job.RING_CTRL + job.RING_STRIDE, job.CPL_BASE_LO, job.CPL_HEAD, job.CPL_CTRL, job.ID_VALUE,
+    ]
+    assert int(lines["entry"]) == job.code_register_values(
+        codes.Code(16, 2, 1, [(11, 23, 63, 62)] + [(0, 0, 0, 1)] * 3))[4][0]
+    assert [int(v) for v in lines["reasons"].split()] == [codes.DIMENSIONS, codes.RATE_MATCH, codes.BUSY]

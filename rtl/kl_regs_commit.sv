@@ -1,0 +1,447 @@
+// Commit check of one code-table entry. We first check the dimensions and the rate-matching
+// sizes, then walk the 2 nb base entries one per cycle as the entry RAM returns them, and
+// then step through the parity rows to get the encoder weights w_i and the closing value D
+// in the log domain. The result is the first refuse reason in table order, or 0 with the
+// derived fields that the code table stores.
+module kl_regs_commit
+  import kl_pkg::*;
+#(
+    parameter kl_cfg_t Cfg = KL_CFG,
+    localparam int unsigned ZBits = $clog2(MAX_Z + 1),
+    localparam int unsigned NbBits = COL_BITS + 1,
+    localparam int unsigned MbBits = ROW_BITS + 1,
+    localparam int unsigned K0Bits = BUF_BITS,
+    localparam int unsigned LenBits = BUF_BITS + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                start,
+    input logic [       ZBits-1:0]             z,
+    input logic [      NbBits-1:0]             nb,
+    input logic [      MbBits-1:0]             mb,
+    input logic [SYM_IDX_BITS-1:0]             punct,
+    input logic [SYM_IDX_BITS-1:0]             shorten,
+    input logic [             3:0][K0Bits-1:0] k0,
+
+    output logic                       rd_req_valid,
+    input  logic                       rd_req_ready,
+    output logic      [ENTRY_BITS-1:0] rd_req_index,
+    input  logic                       rd_rsp_valid,
+    input  kl_entry_t                  rd_rsp_entry,
+
+    output logic                               busy,
+    output logic                               done,
+    output logic    [        3:0]              reason,
+    output logic    [ MAX_MB-1:0][RW_BITS-1:0] row_weight,
+    output logic    [ MAX_MB-1:0][GF_BITS-1:0] weight,
+    output kl_sym_t                            closing,
+    output logic    [LenBits-1:0]              buf_len
+);
+
+  localparam int unsigned Order = GF_SIZE - 1;
+  localparam int unsigned BlockBits = 8;
+  localparam int unsigned RunBits = ENTRY_BITS + 1;
+  localparam int unsigned MinRowWeight = Cfg.min_row_weight;
+  localparam int unsigned RowSlots = 1 << ROW_BITS;
+  localparam int unsigned ColSlots = 1 << COL_BITS;
+
+  localparam logic [3:0] ReasonOk = 4'd0;
+  localparam logic [3:0] ReasonDimensions = 4'd1;
+  localparam logic [3:0] ReasonOrder = 4'd2;
+  localparam logic [3:0] ReasonSameRow = 4'd3;
+  localparam logic [3:0] ReasonColumnWeight = 4'd4;
+  localparam logic [3:0] ReasonRowWeight = 4'd5;
+  localparam logic [3:0] ReasonEntry = 4'd6;
+  localparam logic [3:0] ReasonParity = 4'd7;
+  localparam logic [3:0] ReasonSingular = 4'd8;
+  localparam logic [3:0] ReasonRateMatch = 4'd9;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_SIZES,
+    ST_LENGTH,
+    ST_WALK,
+    ST_CLOSE,
+    ST_WEIGHTS,
+    ST_DONE
+  } state_e;
+
+  state_e state_q;
+
+  logic [ZBits-1:0] z_q;
+  logic [NbBits-1:0] nb_q;
+  logic [MbBits-1:0] mb_q;
+  logic [SYM_IDX_BITS-1:0] punct_q;
+  logic [SYM_IDX_BITS-1:0] shorten_q;
+  logic [3:0][K0Bits-1:0] k0_q;
+
+  logic [2:0] z_blocks;
+  logic z_legal;
+  logic [NbBits-1:0] info_cols;
+  logic [BlockBits-1:0] n_blocks;
+  logic [BlockBits-1:0] k_blocks;
+  logic [BlockBits-1:0] info3;
+  logic [BlockBits-1:0] info6;
+  logic [BlockBits-1:0] nb5;
+  logic dims_bad;
+
+  logic [NbBits-1:0] info_cols_q;
+  logic [SYM_IDX_BITS:0] n_syms_q;
+  logic [BlockBits+3:0] k_syms_q;
+  logic [SYM_IDX_BITS:0] punct_shorten_q;
+  logic [SYM_IDX_BITS:0] sent_syms;
+  logic [LenBits-1:0] len_q;
+  logic rate_bad_q;
+
+  logic [ENTRY_BITS:0] entries_q;
+  logic [ENTRY_BITS:0] req_count_q;
+  logic [ENTRY_BITS:0] rsp_count_q;
+  logic last_rsp;
+
+  logic fail_order_q;
+  logic fail_same_q;
+  logic fail_column_q;
+  logic fail_row_q;
+  logic fail_entry_q;
+  logic fail_parity_q;
+  logic fail_singular_q;
+
+  logic [ROW_BITS-1:0] prev_row_q;
+  logic [COL_BITS-1:0] prev_col_q;
+  logic [RunBits-1:0] run_q;
+  logic [ColSlots-1:0][1:0] col_count_q;
+  logic [MAX_MB-1:0][RW_BITS-1:0] row_weight_q;
+  logic [RowSlots-1:0][GF_BITS-1:0] log_a_q;
+  logic [RowSlots-1:0][GF_BITS-1:0] log_b_q;
+  logic [MAX_MB-1:0][GF_BITS-1:0] weight_q;
+  kl_sym_t closing_q;
+
+  kl_entry_t entry;
+  logic first_rsp;
+  logic key_less;
+  logic key_equal;
+  logic row_out;
+  logic col_out;
+  logic is_parity;
+  logic [COL_BITS-1:0] parity_col;
+  logic [ROW_BITS-1:0] wrap_row;
+  logic parity_bad;
+  logic run_legal;
+  kl_sym_t log_coef;
+  logic coef_zero;
+
+  logic [ROW_BITS-1:0] step_q;
+  logic [GF_BITS-1:0] log_w_q;
+  logic [GF_BITS:0] with_a;
+  logic [GF_BITS-1:0] with_a_mod;
+  logic [GF_BITS:0] next_log_w;
+  logic [GF_BITS-1:0] next_log_w_mod;
+  logic [GF_BITS-1:0] step_log_a;
+  logic [GF_BITS-1:0] step_log_b;
+  kl_sym_t w_sym;
+  kl_sym_t aw_sym;
+  kl_sym_t b0_sym;
+  logic last_step;
+  logic columns_bad;
+
+  // dimension checks, Z/16 times nb stands in for N/16
+  assign z_blocks = z_q[ZBits-1:4];
+  assign z_legal = z_q[3:0] == '0 && z_blocks != '0 && z_blocks <= 3'd4;
+  assign info_cols = nb_q - NbBits'(mb_q);
+  assign n_blocks = (z_blocks[0] ? BlockBits'(nb_q) : '0) +
+      (z_blocks[1] ? BlockBits'(nb_q) << 1 : '0) +
+      (z_blocks[2] ? BlockBits'(nb_q) << 2 : '0);
+  assign k_blocks = (z_blocks[0] ? BlockBits'(info_cols) : '0) +
+      (z_blocks[1] ? BlockBits'(info_cols) << 1 : '0) +
+      (z_blocks[2] ? BlockBits'(info_cols) << 2 : '0);
+  assign info3 = (BlockBits'(info_cols) << 1) + BlockBits'(info_cols);
+  assign info6 = info3 << 1;
+  assign nb5 = (BlockBits'(nb_q) << 2) + BlockBits'(nb_q);
+  assign dims_bad = !z_legal || mb_q < MbBits'(2) || NbBits'(mb_q) >= nb_q ||
+      nb_q > NbBits'(MAX_NB) || mb_q > MbBits'(MAX_MB) || n_blocks > BlockBits'(MAX_N / 16) ||
+      info3 < BlockBits'(nb_q) || info6 > nb5;
+
+  // buffer length L = 6 (N - P - S)
+  assign sent_syms = n_syms_q - punct_shorten_q;
+
+  // entry walk
+  assign entry = rd_rsp_entry;
+  assign first_rsp = rsp_count_q == '0;
+  assign last_rsp = rsp_count_q == entries_q - (ENTRY_BITS + 1)'(1);
+  assign key_less = {entry.row, entry.col} < {prev_row_q, prev_col_q};
+  assign key_equal = {entry.row, entry.col} == {prev_row_q, prev_col_q};
+  assign row_out = MbBits'(entry.row) >= mb_q;
+  assign col_out = NbBits'(entry.col) >= nb_q;
+  assign is_parity = NbBits'(entry.col) >= info_cols_q && !col_out;
+  assign parity_col = entry.col - COL_BITS'(info_cols_q);
+  assign wrap_row = MbBits'(parity_col) == mb_q - MbBits'(1) ? '0 : ROW_BITS'(parity_col + 1'b1);
+  assign parity_bad = entry.shift != '0 ||
+      (entry.row != ROW_BITS'(parity_col) && entry.row != wrap_row);
+  assign run_legal = run_q >= RunBits'(MinRowWeight) && run_q <= RunBits'(MAX_RW);
+
+  kl_gf_log #(
+      .Cfg(Cfg)
+  ) u_coef_log (
+      .sym (entry.coef),
+      .log (log_coef),
+      .zero(coef_zero)
+  );
+
+  always_comb begin
+    columns_bad = 1'b0;
+    for (int unsigned col = 0; col < MAX_NB; col++) begin
+      if (col < nb_q && col_count_q[col] != 2'd2) begin
+        columns_bad = 1'b1;
+      end
+    end
+  end
+
+  // weight steps, w_(j+1) = w_j a_j / b_(j+1) and D = w_(mb-1) a_(mb-1) + b_0
+  assign step_log_a = log_a_q[step_q];
+  assign step_log_b = last_step ? '0 : log_b_q[step_q+1'b1];
+  assign last_step = MbBits'(step_q) == mb_q - MbBits'(1);
+  assign with_a = log_w_q + step_log_a;
+  assign with_a_mod = with_a >= (GF_BITS + 1)'(Order) ? GF_BITS'(with_a - Order) :
+      with_a[GF_BITS-1:0];
+  assign next_log_w = with_a_mod + GF_BITS'(Order - step_log_b);
+  assign next_log_w_mod = next_log_w >= (GF_BITS + 1)'(Order) ? GF_BITS'(next_log_w - Order) :
+      next_log_w[GF_BITS-1:0];
+
+  kl_gf_exp #(
+      .Cfg(Cfg)
+  ) u_w_exp (
+      .power({1'b0, log_w_q}),
+      .sym  (w_sym)
+  );
+
+  kl_gf_exp #(
+      .Cfg(Cfg)
+  ) u_aw_exp (
+      .power({1'b0, with_a_mod}),
+      .sym  (aw_sym)
+  );
+
+  kl_gf_exp #(
+      .Cfg(Cfg)
+  ) u_b0_exp (
+      .power({1'b0, log_b_q[0]}),
+      .sym  (b0_sym)
+  );
+
+  // sequence
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+      req_count_q <= '0;
+      rsp_count_q <= '0;
+      step_q <= '0;
+      done <= 1'b0;
+    end else begin
+      done <= 1'b0;
+      unique case (state_q)
+        ST_IDLE: begin
+          if (start) begin
+            state_q <= ST_SIZES;
+          end
+        end
+        ST_SIZES: begin
+          if (dims_bad) begin
+            state_q <= ST_DONE;
+          end else begin
+            state_q <= ST_LENGTH;
+          end
+          req_count_q <= '0;
+          rsp_count_q <= '0;
+        end
+        ST_LENGTH: state_q <= ST_WALK;
+        ST_WALK: begin
+          if (rd_req_valid && rd_req_ready) begin
+            req_count_q <= req_count_q + 1'b1;
+          end
+          if (rd_rsp_valid) begin
+            rsp_count_q <= rsp_count_q + 1'b1;
+            if (last_rsp) begin
+              state_q <= ST_CLOSE;
+            end
+          end
+        end
+        ST_CLOSE: begin
+          step_q  <= '0;
+          state_q <= ST_WEIGHTS;
+        end
+        ST_WEIGHTS: begin
+          step_q <= step_q + 1'b1;
+          if (last_step) begin
+            state_q <= ST_DONE;
+          end
+        end
+        ST_DONE: begin
+          done <= 1'b1;
+          state_q <= ST_IDLE;
+        end
+        default:   state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  assign busy = state_q != ST_IDLE || done;
+  assign rd_req_valid = state_q == ST_WALK && req_count_q < entries_q;
+  assign rd_req_index = ENTRY_BITS'(req_count_q);
+
+  // datapath
+  always_ff @(posedge clk) begin
+    if (state_q == ST_IDLE && start) begin
+      z_q <= z;
+      nb_q <= nb;
+      mb_q <= mb;
+      punct_q <= punct;
+      shorten_q <= shorten;
+      k0_q <= k0;
+    end
+
+    if (state_q == ST_SIZES) begin
+      info_cols_q <= info_cols;
+      entries_q <= {nb_q, 1'b0};
+      n_syms_q <= {n_blocks[SYM_IDX_BITS-4:0], 4'b0};
+      k_syms_q <= {k_blocks, 4'b0};
+      punct_shorten_q <= (SYM_IDX_BITS + 1)'(punct_q) + (SYM_IDX_BITS + 1)'(shorten_q);
+      fail_order_q <= 1'b0;
+      fail_same_q <= 1'b0;
+      fail_row_q <= 1'b0;
+      fail_entry_q <= 1'b0;
+      fail_parity_q <= 1'b0;
+      fail_singular_q <= 1'b0;
+      run_q <= '0;
+      col_count_q <= '0;
+      row_weight_q <= '0;
+      weight_q <= '0;
+      log_a_q <= '0;
+      log_b_q <= '0;
+      log_w_q <= '0;
+    end
+
+    if (state_q == ST_LENGTH) begin
+      len_q <= LenBits'({sent_syms, 2'b0}) + LenBits'({sent_syms, 1'b0});
+      rate_bad_q <= (BlockBits + 4)'(punct_shorten_q) >= k_syms_q;
+    end
+
+    if (state_q == ST_WALK && rd_rsp_valid) begin
+      prev_row_q <= entry.row;
+      prev_col_q <= entry.col;
+      if (row_out || col_out || (!first_rsp && key_less)) begin
+        fail_order_q <= 1'b1;
+      end
+      if (!first_rsp && key_equal) begin
+        fail_same_q <= 1'b1;
+      end
+      if (!col_out && col_count_q[entry.col] != 2'd3) begin
+        col_count_q[entry.col] <= col_count_q[entry.col] + 1'b1;
+      end
+
+      // row weights from run lengths, a skipped row has weight 0
+      if (first_rsp) begin
+        run_q <= RunBits'(1);
+        if (entry.row != '0) begin
+          fail_row_q <= 1'b1;
+        end
+      end else if (entry.row == prev_row_q) begin
+        run_q <= run_q + 1'b1;
+      end else begin
+        run_q <= RunBits'(1);
+        if (!run_legal || entry.row != prev_row_q + 1'b1) begin
+          fail_row_q <= 1'b1;
+        end
+        if (prev_row_q < ROW_BITS'(MAX_MB)) begin
+          row_weight_q[prev_row_q] <= RW_BITS'(run_q);
+        end
+      end
+
+      if (coef_zero || ZBits'(entry.shift) >= z_q) begin
+        fail_entry_q <= 1'b1;
+      end
+
+      // parity part, a_j in row j and b in the row below or row 0
+      if (is_parity) begin
+        if (parity_bad) begin
+          fail_parity_q <= 1'b1;
+        end else if (entry.row == ROW_BITS'(parity_col)) begin
+          log_a_q[parity_col] <= log_coef;
+        end else begin
+          log_b_q[entry.row] <= log_coef;
+        end
+      end
+    end
+
+    if (state_q == ST_CLOSE) begin
+      if (!run_legal || MbBits'(prev_row_q) != mb_q - MbBits'(1)) begin
+        fail_row_q <= 1'b1;
+      end
+      if (prev_row_q < ROW_BITS'(MAX_MB)) begin
+        row_weight_q[prev_row_q] <= RW_BITS'(run_q);
+      end
+      rate_bad_q <= rate_bad_q || LenBits'(k0_q[0]) >= len_q || LenBits'(k0_q[1]) >= len_q ||
+          LenBits'(k0_q[2]) >= len_q || LenBits'(k0_q[3]) >= len_q;
+    end
+
+    if (state_q == ST_WEIGHTS) begin
+      weight_q[step_q] <= w_sym;
+      log_w_q <= next_log_w_mod;
+      if (last_step) begin
+        closing_q <= aw_sym ^ b0_sym;
+        fail_singular_q <= (aw_sym ^ b0_sym) == '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_column_q <= 1'b0;
+    end else if (state_q == ST_SIZES) begin
+      fail_column_q <= 1'b0;
+    end else if (state_q == ST_CLOSE) begin
+      fail_column_q <= columns_bad;
+    end
+  end
+
+  // first failing reason in table order
+  always_comb begin
+    if (dims_bad) reason = ReasonDimensions;
+    else if (fail_order_q) reason = ReasonOrder;
+    else if (fail_same_q) reason = ReasonSameRow;
+    else if (fail_column_q) reason = ReasonColumnWeight;
+    else if (fail_row_q) reason = ReasonRowWeight;
+    else if (fail_entry_q) reason = ReasonEntry;
+    else if (fail_parity_q) reason = ReasonParity;
+    else if (fail_singular_q) reason = ReasonSingular;
+    else if (rate_bad_q) reason = ReasonRateMatch;
+    else reason = ReasonOk;
+  end
+
+  assign row_weight = row_weight_q;
+  assign weight = weight_q;
+  assign closing = closing_q;
+  assign buf_len = len_q;
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_rsp_valid |-> state_q == ST_WALK && rsp_count_q < req_count_q)
+  else $error("kl_regs_commit: entry response without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
+      rd_req_index
+  ))
+  else $error("kl_regs_commit: entry request dropped before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> state_q == ST_IDLE)
+  else $error("kl_regs_commit: start while a commit runs");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == ST_WEIGHTS |-> MbBits'(step_q) < mb_q)
+  else $error("kl_regs_commit: weight step past the last parity row");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
