@@ -1,0 +1,1215 @@
+# Testbench of kl_jobq behind kl_regs, with behavioural memory and pipeline units
+import os
+import random
+from collections import deque
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, Lock, Timer
+from cocotb.utils import get_sim_time
+
+import kl_sim
+from klmodel import code as codes
+from klmodel import job
+
+CLK_NS = 10
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[2]
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_jobq"
+SOURCES = ["rtl/kl_regs.f", "rtl/kl_jobq.f", "dv/unit/kl_jobq/tb_kl_jobq.sv"]
+
+RING_BASE = 0x1000_0000
+RING_STRIDE_BYTES = 0x10_0000
+CPL_BASE = 0x2000_0000
+IN_BASE = 0x4000_0000
+OUT_BASE = 0x8000_0000
+CODE_INDEX = 0
+UNUSED_CODE = 5
+
+
+async def start_reset(dut):
+    """Assert reset with a falling edge, whatever value the simulator gave rst_n, before the clock runs."""
+    dut.rst_n.value = 1
+    await Timer(1, unit="ns")
+    dut.rst_n.value = 0
+
+
+class Struct:
+    """Packed struct given from its most significant field down."""
+
+    def __init__(self, *fields):
+        self.fields = fields
+        self.width = sum(width for _, width in fields)
+
+    def pack(self, **values):
+        word = 0
+        for name, width in self.fields:
+            word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
+        return word
+
+    def unpack(self, word):
+        word = int(word)
+        values = {}
+        shift = self.width
+        for name, width in self.fields:
+            shift -= width
+            values[name] = (word >> shift) & ((1 << width) - 1)
+        return values
+
+
+DMA_REQ = Struct(("addr", 64), ("len", 16), ("job", 3))
+DMA_RDATA = Struct(("data", 128), ("count", 5), ("last", 1), ("err", 1), ("job", 3))
+DMA_WDATA = Struct(("data", 128), ("last", 1))
+DMA_WRSP = Struct(("job", 3), ("err", 1))
+LOAD_REQ = Struct(("job", 3), ("code", 4), ("rv", 2), ("slot", 5), ("combine", 1), ("ctx", 2), ("in_addr", 64),
+                  ("e_bits", 14))
+LOAD_RSP = Struct(("job", 3), ("ctx", 2), ("status", 4), ("combined", 1))
+DEC_REQ = Struct(("job", 3), ("code", 4), ("ctx", 2), ("iter_limit", 5), ("offset", 8), ("out_addr", 64))
+DEC_RSP = Struct(("job", 3), ("status", 4), ("iters", 5), ("weight", 10))
+ENC_REQ = Struct(("job", 3), ("code", 4), ("rv", 2), ("in_addr", 64), ("out_addr", 64), ("e_bits", 14))
+ENC_RSP = Struct(("job", 3), ("status", 4))
+SLOT_INV = Struct(("valid", 1), ("slot", 5))
+ABORT = Struct(("valid", 1), ("job", 3))
+CTX_FREE = Struct(("valid", 1), ("ctx", 2))
+
+
+def cycle_now():
+    return int(get_sim_time("ns")) // CLK_NS
+
+
+def in_addr_of(tag):
+    return IN_BASE + tag * 0x1000
+
+
+def tag_of(in_addr):
+    return (in_addr - IN_BASE) // 0x1000
+
+
+def decode_result(tag):
+    """What the behavioural decoder reports for a tag: status, iterations, syndrome weight."""
+    if tag % 4 == 3:
+        return job.DECODE_FAIL, 1 + tag % 30, 1 + tag % 700
+    return job.OK, 1 + tag % 30, 0
+
+
+class Lite:
+    """AXI4-Lite manager, one access at a time, driven on the falling edge."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.lock = Lock()
+
+    def idle(self):
+        dut = self.dut
+        for name in ("awvalid", "wvalid", "arvalid", "bready", "rready", "awaddr", "awprot", "wdata", "wstrb",
+                     "araddr", "arprot"):
+            getattr(dut, f"s_axil_{name}").value = 0
+
+    async def _send(self, channels):
+        for valid, _ in channels:
+            valid.value = 1
+        pending = list(channels)
+        while pending:
+            fired = [pair for pair in pending if pair[1].value == 1]
+            await FallingEdge(self.dut.clk)
+            for pair in fired:
+                pair[0].value = 0
+                pending.remove(pair)
+
+    async def write(self, addr, data, strb=0xF):
+        dut = self.dut
+        async with self.lock:
+            await FallingEdge(dut.clk)
+            dut.s_axil_awaddr.value = addr
+            dut.s_axil_wdata.value = data & 0xFFFF_FFFF
+            dut.s_axil_wstrb.value = strb
+            await self._send([(dut.s_axil_awvalid, dut.s_axil_awready), (dut.s_axil_wvalid, dut.s_axil_wready)])
+            dut.s_axil_bready.value = 1
+            while dut.s_axil_bvalid.value != 1:
+                await FallingEdge(dut.clk)
+            await FallingEdge(dut.clk)
+            dut.s_axil_bready.value = 0
+
+    async def read(self, addr):
+        dut = self.dut
+        async with self.lock:
+            await FallingEdge(dut.clk)
+            dut.s_axil_araddr.value = addr
+            await self._send([(dut.s_axil_arvalid, dut.s_axil_arready)])
+            dut.s_axil_rready.value = 1
+            while dut.s_axil_rvalid.value != 1:
+                await FallingEdge(dut.clk)
+            value = int(dut.s_axil_rdata.value)
+            await FallingEdge(dut.clk)
+            dut.s_axil_rready.value = 0
+            return value
+
+
+class Env:
+    """Memory, AXI manager and pipeline units around the job queue, plus the software driver."""
+
+    def __init__(self, dut, seed=1, latency=200):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.lite = Lite(dut)
+        self.latency = latency
+        self.cpl_latency = 30
+        self.memory = {}
+        self.errors = []
+
+        # injected faults and timing
+        self.desc_errors = set()
+        self.cpl_errors = set()
+        self.cpl_failed = []
+        self.read_errors = set()
+        self.write_errors = set()
+        self.load_cycles = {}
+        self.dec_cycles = {}
+        self.enc_cycles = {}
+        self.enc_stall = False
+        self.dec_stall = False
+        self.ready_chance = 0.8
+
+        # what the units saw
+        self.aborted = set()
+        self.desc_reads = []
+        self.desc_arrivals = []
+        self.enc_offered = {}
+        self.desc_outstanding = 0
+        self.max_desc_outstanding = 0
+        self.loads = []
+        self.slot_owner = {}
+        self.slot_valid = 0
+        self.slot_invalidates = []
+        self.load_aborts = []
+        self.dec_aborts = []
+        self.enc_requests = []
+        self.dec_requests = []
+        self.job_tag = {}
+        self.ctx_owner = {}
+
+        # software view
+        self.ring_size = [4] * job.RINGS
+        self.ring_head = [0] * job.RINGS
+        self.ring_posted = [0] * job.RINGS
+        self.cpl_size = 4
+        self.cpl_tail = 0
+        self.cpl_position = 0
+        self.consume = True
+        self.records = {}
+        self.record_order = []
+        self.posted = {}
+        self.placed = {}
+        self.table = job.CodeTable()
+        self.next_tag = 1
+        self.epoch = 0
+        self.clocked = False
+
+    # memory
+    def write_bytes(self, addr, data):
+        for offset, byte in enumerate(data):
+            self.memory[addr + offset] = byte
+
+    def read_bytes(self, addr, length):
+        return bytes(self.memory.get(addr + offset, 0) for offset in range(length))
+
+    def fail(self, message):
+        self.errors.append(f"cycle {cycle_now()}: {message}")
+
+    # start-up
+    async def reset(self):
+        dut = self.dut
+        self.lite.idle()
+        self.quiet()
+        await start_reset(dut)
+        if not self.clocked:
+            cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start(start_high=False))
+            self.clocked = True
+        await ClockCycles(dut.clk, 3)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    def quiet(self):
+        dut = self.dut
+        for name in ("desc_rd_req_ready", "desc_rd_data", "desc_rd_data_valid", "cpl_wr_req_ready",
+                     "cpl_wr_data_ready", "cpl_wr_rsp", "cpl_wr_rsp_valid", "dma_busy", "load_req_ready",
+                     "load_rsp", "load_rsp_valid", "slot_valid", "dec_req_ready", "ctx_free", "dec_rsp",
+                     "dec_rsp_valid", "enc_req_ready", "enc_rsp", "enc_rsp_valid"):
+            getattr(dut, name).value = 0
+
+    async def start(self, code_names=("n192_r12",)):
+        await self.reset()
+        for proc in (self.desc_reader, self.cpl_writer, self.ratematch, self.decoder, self.encoder,
+                     self.busy_line, self.consumer):
+            cocotb.start_soon(proc())
+        await ClockCycles(self.dut.clk, 800)
+        for index, name in enumerate(code_names):
+            await self.load_code(index, codes.load(name))
+
+    async def load_code(self, index, code):
+        dim, rm, k0_01, k0_23, entries = job.code_register_values(code)
+        await self.lite.write(job.CODE_SEL, index)
+        for addr, value in ((job.CODE_DIM, dim), (job.CODE_RM, rm), (job.CODE_K0_01, k0_01),
+                            (job.CODE_K0_23, k0_23)):
+            await self.lite.write(addr, value)
+        for entry, word in enumerate(entries):
+            await self.lite.write(job.CODE_ENTRY + 4 * entry, word)
+        await self.lite.write(job.CODE_CTRL, job.CODE_COMMIT)
+        for _ in range(50):
+            status = await self.lite.read(job.CODE_STATUS)
+            if not status & 2:
+                break
+        assert status == 1, f"code {index} not accepted: {status:#x}"
+        self.table.load(index, code)
+
+    async def setup_rings(self, ring_size=4, cpl_size=4, enable=(0, 1, 2, 3), cpl_enable=True):
+        lite = self.lite
+        for ring in range(job.RINGS):
+            base = ring * job.RING_STRIDE
+            await lite.write(job.RING_CTRL + base, 0)
+            await lite.write(job.RING_BASE_LO + base, (RING_BASE + ring * RING_STRIDE_BYTES) & 0xFFFF_FFFF)
+            await lite.write(job.RING_BASE_HI + base, 0)
+            await lite.write(job.RING_SIZE + base, ring_size)
+            self.ring_size[ring] = ring_size
+            self.ring_head[ring] = 0
+        await lite.write(job.CPL_BASE_LO, CPL_BASE)
+        await lite.write(job.CPL_BASE_HI, 0)
+        await lite.write(job.CPL_SIZE, cpl_size)
+        self.cpl_size = cpl_size
+        self.cpl_tail = 0
+        self.cpl_position = 0
+        await lite.write(job.CPL_TAIL, 0)
+        await lite.write(job.CPL_CTRL, int(cpl_enable))
+        for ring in enable:
+            await lite.write(job.RING_CTRL + ring * job.RING_STRIDE, 1)
+
+    # software producer
+    def descriptor(self, op=job.DECODE, slot=0, combine=0, code=CODE_INDEX, e_bits=400, iter_limit=0, **extra):
+        tag = self.next_tag
+        self.next_tag += 1
+        desc = job.Descriptor(tag=tag, op=op, code=code, rv=tag % 4, slot=slot, combine=combine,
+                              iter_limit=iter_limit, e_bits=e_bits, in_addr=in_addr_of(tag),
+                              out_addr=OUT_BASE + tag * 0x1000)
+        for name, value in extra.items():
+            setattr(desc, name, value)
+        return desc
+
+    def place(self, ring, desc):
+        """Write a descriptor at the software head without publishing it."""
+        index = self.ring_head[ring]
+        addr = RING_BASE + ring * RING_STRIDE_BYTES + index * 32
+        self.write_bytes(addr, desc.pack())
+        self.posted[desc.tag] = (ring, index, desc)
+        self.placed.setdefault(addr, []).append(desc.tag)
+        self.ring_head[ring] = (index + 1) % (1 << self.ring_size[ring])
+        return index
+
+    async def publish(self, ring):
+        await self.lite.write(job.RING_HEAD + ring * job.RING_STRIDE, self.ring_head[ring])
+
+    async def post(self, ring, descs):
+        for desc in descs:
+            self.place(ring, desc)
+        await self.publish(ring)
+
+    async def abort(self, tag):
+        self.aborted.add(tag)
+        await self.lite.write(job.ABORT, tag)
+
+    def posted_ring_of_addr(self, addr):
+        for ring in range(job.RINGS):
+            base = RING_BASE + ring * RING_STRIDE_BYTES
+            if base <= addr < base + RING_STRIDE_BYTES:
+                return ring
+        return None
+
+    def desc_addr(self, ring, index):
+        return RING_BASE + ring * RING_STRIDE_BYTES + index * 32
+
+    # software consumer of the completion ring
+    async def consumer(self):
+        while True:
+            await ClockCycles(self.dut.clk, 20)
+            if not self.consume:
+                continue
+            head = await self.lite.read(job.CPL_HEAD)
+            moved = False
+            while self.cpl_tail != head:
+                addr = CPL_BASE + self.cpl_tail * 16
+                data = self.read_bytes(addr, 16)
+                record = job.Completion.unpack(data)
+                if any(job.record_reserved_bits(data)):
+                    self.fail(f"reserved record bits set at {addr:#x}")
+                if addr in self.cpl_failed:
+                    self.cpl_failed.remove(addr)
+                else:
+                    phase = job.phase_of(self.cpl_position, self.cpl_size)
+                    if record.phase != phase:
+                        self.fail(f"record {self.cpl_position} phase {record.phase}, expected {phase}")
+                    self.records.setdefault((record.ring, record.index, record.tag), []).append(record)
+                    self.record_order.append(record)
+                self.cpl_position += 1
+                self.cpl_tail = (self.cpl_tail + 1) % (1 << self.cpl_size)
+                moved = True
+            if moved:
+                await self.lite.write(job.CPL_TAIL, self.cpl_tail)
+
+    # descriptor reads, in order, with a fixed latency
+    async def desc_reader(self):
+        dut = self.dut
+        waiting = deque()
+        beats = deque()
+        epoch = self.epoch
+        while True:
+            await FallingEdge(dut.clk)
+            if epoch != self.epoch:
+                epoch = self.epoch
+                waiting = deque()
+                beats = deque()
+            now = cycle_now()
+            ready = self.rng.random() < self.ready_chance
+            dut.desc_rd_req_ready.value = int(ready)
+            if ready and dut.desc_rd_req_valid.value == 1:
+                req = DMA_REQ.unpack(dut.desc_rd_req.value)
+                if req["len"] != 32 or req["addr"] % 32:
+                    self.fail(f"descriptor read {req}")
+                waiting.append((now + self.latency, req))
+                self.desc_reads.append((now, req["addr"]))
+                self.desc_outstanding += 1
+                self.max_desc_outstanding = max(self.max_desc_outstanding, self.desc_outstanding)
+            if not beats and waiting and waiting[0][0] <= now:
+                _, req = waiting.popleft()
+                data = self.read_bytes(req["addr"], 32)
+                if req["addr"] in self.desc_errors:
+                    if self.rng.random() < 0.5:
+                        beats.append(dict(data=0, count=16, last=1, err=1, job=req["job"], addr=req["addr"]))
+                    else:
+                        beats.append(dict(data=int.from_bytes(data[:16], "little"), count=16, job=req["job"]))
+                        beats.append(dict(data=0, count=16, last=1, err=1, job=req["job"], addr=req["addr"]))
+                else:
+                    beats.append(dict(data=int.from_bytes(data[:16], "little"), count=16, job=req["job"]))
+                    beats.append(dict(data=int.from_bytes(data[16:], "little"), count=16, last=1, job=req["job"],
+                                      addr=req["addr"]))
+            if beats:
+                beat = beats.popleft()
+                dut.desc_rd_data.value = DMA_RDATA.pack(**{k: v for k, v in beat.items() if k != "addr"})
+                dut.desc_rd_data_valid.value = 1
+                if dut.desc_rd_data_ready.value != 1:
+                    self.fail("descriptor data not taken")
+                if beat.get("last"):
+                    self.desc_outstanding -= 1
+                    self.desc_arrivals.append((now, beat["addr"]))
+            else:
+                dut.desc_rd_data_valid.value = 0
+
+    # completion record writes, answered in order
+    async def cpl_writer(self):
+        dut = self.dut
+        requests = deque()
+        answers = deque()
+        self.cpl_outstanding = 0
+        epoch = self.epoch
+        while True:
+            await FallingEdge(dut.clk)
+            if epoch != self.epoch:
+                epoch = self.epoch
+                requests = deque()
+                answers = deque()
+            now = cycle_now()
+            req_ready = self.rng.random() < self.ready_chance
+            data_ready = self.rng.random() < self.ready_chance
+            dut.cpl_wr_req_ready.value = int(req_ready)
+            dut.cpl_wr_data_ready.value = int(data_ready)
+            if req_ready and dut.cpl_wr_req_valid.value == 1:
+                req = DMA_REQ.unpack(dut.cpl_wr_req.value)
+                if req["len"] != 16 or req["addr"] % 16:
+                    self.fail(f"record write {req}")
+                requests.append(req)
+                self.cpl_outstanding += 1
+            if data_ready and dut.cpl_wr_data_valid.value == 1:
+                beat = DMA_WDATA.unpack(dut.cpl_wr_data.value)
+                if not requests or not beat["last"]:
+                    self.fail("record beat without its request")
+                else:
+                    req = requests.popleft()
+                    err = req["addr"] in self.cpl_errors
+                    if err:
+                        self.cpl_errors.discard(req["addr"])
+                        self.cpl_failed.append(req["addr"])
+                    else:
+                        self.write_bytes(req["addr"], beat["data"].to_bytes(16, "little"))
+                    answers.append((now + self.cpl_latency, dict(job=req["job"], err=int(err))))
+            if answers and answers[0][0] <= now:
+                _, rsp = answers.popleft()
+                dut.cpl_wr_rsp.value = DMA_WRSP.pack(**rsp)
+                dut.cpl_wr_rsp_valid.value = 1
+                self.cpl_outstanding -= 1
+            else:
+                dut.cpl_wr_rsp_valid.value = 0
+
+    async def busy_line(self):
+        while True:
+            await FallingEdge(self.dut.clk)
+            self.dut.dma_busy.value = int(self.desc_outstanding > 0 or getattr(self, "cpl_outstanding", 0) > 0)
+
+    # HARQ load path
+    async def ratematch(self):
+        dut = self.dut
+        loading = {}
+        answers = deque()
+        epoch = self.epoch
+        while True:
+            await FallingEdge(dut.clk)
+            if epoch != self.epoch:
+                epoch = self.epoch
+                loading = {}
+                answers = deque()
+            now = cycle_now()
+
+            inv = SLOT_INV.unpack(dut.slot_inv.value)
+            if inv["valid"]:
+                if any(entry["slot"] == inv["slot"] for entry in loading.values()):
+                    self.fail(f"slot {inv['slot']} invalidated while a job loads it")
+                self.slot_valid &= ~(1 << inv["slot"])
+                self.slot_invalidates.append((now, inv["slot"]))
+
+            abort = ABORT.unpack(dut.load_abort.value)
+            if abort["valid"]:
+                self.load_aborts.append((now, abort["job"]))
+                entry = loading.get(abort["job"])
+                if entry is not None and now < entry["combine_at"]:
+                    entry["done_at"] = now + 3
+                    entry["aborted"] = True
+
+            ready = self.rng.random() < self.ready_chance
+            dut.load_req_ready.value = int(ready)
+            if ready and dut.load_req_valid.value == 1:
+                req = LOAD_REQ.unpack(dut.load_req.value)
+                tag = tag_of(req["in_addr"])
+                if req["job"] in loading:
+                    self.fail(f"job {req['job']} loads twice")
+                if any(entry["slot"] == req["slot"] for entry in loading.values()):
+                    self.fail(f"slot {req['slot']} loaded by two jobs")
+                owner = self.ctx_owner.get(req["ctx"])
+                decoded = any(entry["tag"] == owner for entry in self.dec_requests)
+                # a job aborted while it waited for a decoder slot hands its context back inside the queue
+                if owner is not None and not (owner in self.aborted and not decoded):
+                    self.fail(f"context {req['ctx']} given to tag {tag} while tag {owner} holds it")
+                self.ctx_owner[req["ctx"]] = tag
+                self.job_tag[req["job"]] = tag
+                duration = self.load_cycles.get(tag, self.rng.randrange(20, 120))
+                loading[req["job"]] = dict(req, tag=tag, done_at=now + duration, combine_at=now + duration - 10,
+                                           aborted=False)
+                self.loads.append(dict(req, tag=tag, cycle=now, slot_was_valid=bool(self.slot_valid >> req["slot"] & 1)))
+
+            for job_id, entry in list(loading.items()):
+                if entry["done_at"] <= now:
+                    del loading[job_id]
+                    if entry["aborted"]:
+                        status, combined = job.ABORTED, 0
+                    elif entry["in_addr"] in self.read_errors:
+                        status, combined = job.READ_ERR, 0
+                    else:
+                        status, combined = job.OK, 1
+                        self.slot_valid |= 1 << entry["slot"]
+                    if status != job.OK:
+                        self.ctx_owner.pop(entry["ctx"], None)
+                    answers.append(dict(job=job_id, ctx=entry["ctx"], status=status, combined=combined))
+
+            if answers:
+                dut.load_rsp.value = LOAD_RSP.pack(**answers.popleft())
+                dut.load_rsp_valid.value = 1
+            else:
+                dut.load_rsp_valid.value = 0
+            dut.slot_valid.value = self.slot_valid
+
+    # two decoder slots and the unload behind them
+    async def decoder(self):
+        dut = self.dut
+        running = {}
+        frees = deque()
+        answers = deque()
+        epoch = self.epoch
+        while True:
+            await FallingEdge(dut.clk)
+            if epoch != self.epoch:
+                epoch = self.epoch
+                running = {}
+                frees = deque()
+                answers = deque()
+            now = cycle_now()
+
+            abort = ABORT.unpack(dut.dec_abort.value)
+            if abort["valid"]:
+                self.dec_aborts.append((now, abort["job"]))
+                entry = running.get(abort["job"])
+                if entry is not None and not entry["unloading"]:
+                    entry["done_at"] = min(entry["done_at"], now + 5)
+                    entry["aborted"] = True
+
+            ready = len(running) < 2 and not self.dec_stall
+            dut.dec_req_ready.value = int(ready)
+            if ready and dut.dec_req_valid.value == 1:
+                req = DEC_REQ.unpack(dut.dec_req.value)
+                tag = self.job_tag.get(req["job"])
+                if self.ctx_owner.get(req["ctx"]) != tag:
+                    self.fail(f"decode of tag {tag} on context {req['ctx']} that it does not hold")
+                self.dec_requests.append(dict(req, tag=tag, cycle=now))
+                duration = self.dec_cycles.get(tag, self.rng.randrange(30, 200))
+                running[req["job"]] = dict(req, tag=tag, done_at=now + duration, aborted=False, unloading=False)
+
+            for job_id, entry in list(running.items()):
+                if entry["done_at"] <= now and not entry["unloading"]:
+                    entry["unloading"] = True
+                    entry["unload_at"] = now + 20
+                    frees.append(entry["ctx"])
+                if entry["unloading"] and entry["unload_at"] <= now:
+                    del running[job_id]
+                    if entry["aborted"]:
+                        answers.append(dict(job=job_id, status=job.ABORTED))
+                    else:
+                        status, iters, weight = decode_result(entry["tag"])
+                        if entry["out_addr"] in self.write_errors:
+                            status = job.WRITE_ERR
+                        answers.append(dict(job=job_id, status=status, iters=iters, weight=weight))
+
+            if frees:
+                ctx = frees.popleft()
+                self.ctx_owner.pop(ctx, None)
+                dut.ctx_free.value = CTX_FREE.pack(valid=1, ctx=ctx)
+            else:
+                dut.ctx_free.value = 0
+            if answers:
+                dut.dec_rsp.value = DEC_RSP.pack(**answers.popleft())
+                dut.dec_rsp_valid.value = 1
+            else:
+                dut.dec_rsp_valid.value = 0
+
+    async def encoder(self):
+        dut = self.dut
+        running = deque()
+        epoch = self.epoch
+        while True:
+            await FallingEdge(dut.clk)
+            if epoch != self.epoch:
+                epoch = self.epoch
+                running = deque()
+            now = cycle_now()
+            ready = not self.enc_stall and not running and self.rng.random() < self.ready_chance
+            dut.enc_req_ready.value = int(ready)
+            if dut.enc_req_valid.value == 1:
+                offered = tag_of(ENC_REQ.unpack(dut.enc_req.value)["in_addr"])
+                self.enc_offered.setdefault(offered, now)
+            if ready and dut.enc_req_valid.value == 1:
+                req = ENC_REQ.unpack(dut.enc_req.value)
+                tag = tag_of(req["in_addr"])
+                self.enc_requests.append(dict(req, tag=tag, cycle=now))
+                duration = self.enc_cycles.get(tag, self.rng.randrange(10, 60))
+                running.append(dict(req, tag=tag, done_at=now + duration))
+            if running and running[0]["done_at"] <= now:
+                entry = running.popleft()
+                status = job.OK
+                if entry["in_addr"] in self.read_errors:
+                    status = job.READ_ERR
+                elif entry["out_addr"] in self.write_errors:
+                    status = job.WRITE_ERR
+                dut.enc_rsp.value = ENC_RSP.pack(job=entry["job"], status=status)
+                dut.enc_rsp_valid.value = 1
+            else:
+                dut.enc_rsp_valid.value = 0
+
+    # expectations
+    def expected(self, desc):
+        """Record fields the job should complete with, from the model and the units' rules."""
+        checker = job.JobModel()
+        checker.table = self.table
+        status = checker.check_descriptor(desc)
+        if status is not None:
+            return dict(status=status, combined=0, iterations=0, weight=0)
+        if desc.op == job.ENCODE:
+            if desc.in_addr in self.read_errors:
+                return dict(status=job.READ_ERR, combined=0, iterations=0, weight=0)
+            if desc.out_addr in self.write_errors:
+                return dict(status=job.WRITE_ERR, combined=0, iterations=0, weight=0)
+            return dict(status=job.OK, combined=0, iterations=0, weight=0)
+        if desc.in_addr in self.read_errors:
+            return dict(status=job.READ_ERR, combined=0, iterations=0, weight=0)
+        status, iters, weight = decode_result(desc.tag)
+        if desc.out_addr in self.write_errors:
+            status = job.WRITE_ERR
+        return dict(status=status, combined=1, iterations=iters, weight=weight)
+
+    def record_of(self, tag):
+        ring, index, _ = self.posted[tag]
+        found = self.records.get((ring, index, tag), [])
+        return found[0] if len(found) == 1 else None
+
+    async def wait_records(self, count, limit=60_000):
+        for _ in range(limit // 50):
+            if len(self.record_order) >= count:
+                return
+            await ClockCycles(self.dut.clk, 50)
+        raise AssertionError(f"{len(self.record_order)} of {count} records after {limit} cycles")
+
+    def check_once(self, tags, overrides=None):
+        """Every tag completed exactly once with the expected fields."""
+        overrides = overrides or {}
+        for tag in tags:
+            ring, index, desc = self.posted[tag]
+            found = self.records.get((ring, index, tag), [])
+            if len(found) != 1:
+                self.fail(f"tag {tag} ring {ring} index {index}: {len(found)} records")
+                continue
+            record = found[0]
+            want = self.expected(desc)
+            want.update(overrides.get(tag, {}))
+            got = dict(status=record.status, combined=record.combined, iterations=record.iterations,
+                       weight=record.weight)
+            if got != want:
+                self.fail(f"tag {tag}: record {got}, expected {want}")
+        known = {(ring, index, tag) for tag, (ring, index, _) in self.posted.items()}
+        for key, found in self.records.items():
+            if key not in known and key[2] != 0:
+                self.fail(f"record for {key} that was never posted")
+
+    def check_slot_order(self):
+        """Loads of one HARQ slot never overlap and follow the order the descriptors were read."""
+        read_order = {tag: position for position, tag in enumerate(
+            sorted(tags_by_lap(self, self.desc_reads), key=lambda t: tags_by_lap(self, self.desc_reads)[t]))}
+        by_slot = {}
+        for load in self.loads:
+            by_slot.setdefault(load["slot"], []).append(load["tag"])
+        for slot, tags in by_slot.items():
+            positions = [read_order.get(tag, -1) for tag in tags]
+            if positions != sorted(positions):
+                self.fail(f"slot {slot} loaded in order {tags}, read order {positions}")
+
+    def assert_clean(self):
+        assert not self.errors, "\n".join(self.errors[:20])
+
+
+def collect_ring_dispatch(env):
+    """Per ring, tags in the order they left for a unit or completed without one."""
+    order = {}
+    for load in env.loads:
+        ring, index, _ = env.posted[load["tag"]]
+        order.setdefault(ring, []).append((load["cycle"], index))
+    for req in env.enc_requests:
+        ring, index, _ = env.posted[req["tag"]]
+        order.setdefault(ring, []).append((req["cycle"], index))
+    return {ring: [index for _, index in sorted(items)] for ring, items in order.items()}
+
+
+@cocotb.test(timeout_time=200_000 * CLK_NS, timeout_unit="ns")
+async def random_traffic(dut):
+    env = Env(dut, seed=101, latency=60)
+    await env.start()
+    await env.setup_rings(ring_size=4, cpl_size=3)
+    rng = random.Random(5)
+    tags = []
+    for _ in range(80):
+        ring = rng.randrange(4)
+        kind = rng.random()
+        if kind < 0.45:
+            desc = env.descriptor(op=job.DECODE, slot=rng.randrange(4), combine=rng.randrange(2))
+        elif kind < 0.8:
+            desc = env.descriptor(op=job.ENCODE)
+        elif kind < 0.85:
+            desc = env.descriptor(op=rng.choice((2, 3)))
+        elif kind < 0.9:
+            desc = env.descriptor(e_bits=rng.choice((0, 9217, 0xFFFF)))
+        elif kind < 0.95:
+            desc = env.descriptor(code=UNUSED_CODE)
+        else:
+            desc = env.descriptor(iter_limit=31)
+        if rng.random() < 0.08:
+            env.read_errors.add(desc.in_addr)
+        if rng.random() < 0.08:
+            env.write_errors.add(desc.out_addr)
+        while sum(1 for t in tags if env.posted[t][0] == ring and env.record_of(t) is None) >= 12:
+            await ClockCycles(dut.clk, 100)
+        env.place(ring, desc)
+        tags.append(desc.tag)
+        if rng.random() < 0.4:
+            await env.publish(ring)
+        if rng.random() < 0.2:
+            await ClockCycles(dut.clk, rng.randrange(200))
+    for ring in range(4):
+        await env.publish(ring)
+    await env.wait_records(len(tags), limit=150_000)
+    await ClockCycles(dut.clk, 200)
+    env.check_once(tags)
+    env.check_slot_order()
+    for ring, indices in collect_ring_dispatch(env).items():
+        unwrapped = [i for i in indices]
+        laps = 0
+        previous = -1
+        ordered = []
+        for index in unwrapped:
+            if index <= previous:
+                laps += 1
+            previous = index
+            ordered.append(laps * 16 + index)
+        if ordered != sorted(ordered):
+            env.fail(f"ring {ring} dispatched out of order: {indices}")
+    assert await env.lite.read(job.STATUS) == 1
+    for ring in range(4):
+        assert await env.lite.read(job.RING_TAIL + ring * job.RING_STRIDE) == env.ring_head[ring]
+    env.assert_clean()
+
+
+def tags_by_lap(env, events):
+    """Map (cycle, descriptor address) events to tags, the n-th event of an address to its n-th tag."""
+    seen = {}
+    mapped = {}
+    for cycle, addr in events:
+        lap = seen.get(addr, 0)
+        seen[addr] = lap + 1
+        placed = env.placed.get(addr, [])
+        if lap < len(placed):
+            mapped.setdefault(placed[lap], cycle)
+    return mapped
+
+
+@cocotb.test(timeout_time=80_000 * CLK_NS, timeout_unit="ns")
+async def ring_priority(dut):
+    env = Env(dut, seed=7, latency=40)
+    await env.start()
+    await env.setup_rings(enable=())
+    tags = []
+    for ring in range(4):
+        descs = [env.descriptor(op=job.ENCODE) for _ in range(8)]
+        tags += [d.tag for d in descs]
+        await env.post(ring, descs)
+    for ring in (3, 2, 1, 0):
+        await env.lite.write(job.RING_CTRL + ring * job.RING_STRIDE, 1)
+
+    async def stalls():
+        rng = random.Random(8)
+        while True:
+            env.enc_stall = rng.random() < 0.5
+            await ClockCycles(dut.clk, rng.randrange(5, 120))
+
+    stall = cocotb.start_soon(stalls())
+    await env.wait_records(len(tags))
+    stall.cancel()
+    env.check_once(tags)
+
+    # a request is chosen the cycle before it is first offered; no higher-priority descriptor that had
+    # arrived a few cycles before that may still be waiting
+    arrived = tags_by_lap(env, env.desc_arrivals)
+    offered = env.enc_offered
+    for tag in tags:
+        ring = env.posted[tag][0]
+        chosen = offered[tag] - 1
+        for other in tags:
+            if env.posted[other][0] < ring and arrived[other] <= chosen - 4 and offered[other] > offered[tag]:
+                env.fail(f"tag {tag} of ring {ring} went at {chosen} before tag {other} "
+                         f"of ring {env.posted[other][0]} that arrived at {arrived[other]}")
+    for ring, indices in collect_ring_dispatch(env).items():
+        if indices != sorted(indices):
+            env.fail(f"ring {ring} dispatched out of order: {indices}")
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=60_000 * CLK_NS, timeout_unit="ns")
+async def prefetch_hides_latency(dut):
+    env = Env(dut, seed=3, latency=200)
+    env.ready_chance = 1.0
+    await env.start()
+    await env.setup_rings(ring_size=6, cpl_size=6)
+    descs = [env.descriptor(op=3) for _ in range(40)]
+    start = cycle_now()
+    await env.post(0, descs)
+    await env.wait_records(40)
+    elapsed = cycle_now() - start
+    env.check_once([d.tag for d in descs])
+    assert env.max_desc_outstanding >= 4, f"only {env.max_desc_outstanding} descriptor reads in flight"
+    assert elapsed < 40 * 200 // 3, f"40 descriptors took {elapsed} cycles"
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=60_000 * CLK_NS, timeout_unit="ns")
+async def slot_serialization(dut):
+    env = Env(dut, seed=9, latency=30)
+    await env.start()
+    await env.setup_rings()
+    first = env.descriptor(slot=5, combine=0)
+    second = env.descriptor(slot=5, combine=1)
+    behind = env.descriptor(op=job.ENCODE)
+    other = [env.descriptor(slot=6), env.descriptor(op=job.ENCODE), env.descriptor(slot=7)]
+    cross = env.descriptor(slot=5, combine=1)
+    env.load_cycles[first.tag] = 800
+    await env.post(0, [first, second, behind])
+    await ClockCycles(dut.clk, 150)
+    await env.post(1, other + [cross])
+    await env.wait_records(7)
+    loads = {load["tag"]: load for load in env.loads}
+    first_done = loads[first.tag]["cycle"] + 800
+    assert loads[second.tag]["cycle"] >= first_done, "second job on the slot did not wait"
+    assert loads[second.tag]["slot_was_valid"], "the COMBINE did not see the slot written by the NEW"
+    assert loads[cross.tag]["cycle"] > loads[second.tag]["cycle"]
+    behind_cycle = next(r["cycle"] for r in env.enc_requests if r["tag"] == behind.tag)
+    assert behind_cycle > loads[second.tag]["cycle"], "a job passed the head of its ring"
+    for desc in other:
+        cycle = loads[desc.tag]["cycle"] if desc.tag in loads else next(
+            r["cycle"] for r in env.enc_requests if r["tag"] == desc.tag)
+        assert cycle < first_done, f"ring 1 waited for ring 0's slot (tag {desc.tag})"
+    env.check_once([first.tag, second.tag, behind.tag, cross.tag] + [d.tag for d in other])
+    env.check_slot_order()
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=80_000 * CLK_NS, timeout_unit="ns")
+async def abort_in_each_state(dut):
+    env = Env(dut, seed=13, latency=30)
+    env.ready_chance = 1.0
+    await env.start()
+    await env.setup_rings()
+    overrides = {}
+
+    # queued behind a slot: the NEW takes its turn, clears the slot and a COMBINE behind it acts as NEW
+    holder = env.descriptor(slot=2)
+    queued = env.descriptor(slot=2)
+    combine = env.descriptor(slot=2, combine=1)
+    env.load_cycles[holder.tag] = 600
+    await env.post(0, [holder, queued, combine])
+    await ClockCycles(dut.clk, 200)
+    await env.abort(queued.tag)
+    overrides[queued.tag] = dict(status=job.ABORTED, combined=0, iterations=0, weight=0)
+    await env.wait_records(3)
+    loads = {load["tag"]: load for load in env.loads}
+    assert queued.tag not in loads
+    assert not loads[combine.tag]["slot_was_valid"], "COMBINE behind an aborted NEW saw a valid slot"
+    holder_done = loads[holder.tag]["cycle"] + 600
+    assert any(slot == 2 and holder_done <= cycle for cycle, slot in env.slot_invalidates)
+
+    # during the LLR fetch, before combining
+    fetching = env.descriptor(slot=7)
+    env.load_cycles[fetching.tag] = 500
+    await env.post(1, [fetching])
+    await ClockCycles(dut.clk, 150)
+    await env.abort(fetching.tag)
+    overrides[fetching.tag] = dict(status=job.ABORTED, combined=0, iterations=0, weight=0)
+
+    # late in the fetch, after combining began
+    late = env.descriptor(slot=8)
+    env.load_cycles[late.tag] = 160
+    await env.post(1, [late])
+    await ClockCycles(dut.clk, 120)
+    while not any(load["tag"] == late.tag for load in env.loads):
+        await ClockCycles(dut.clk, 1)
+    start = next(load["cycle"] for load in env.loads if load["tag"] == late.tag)
+    await ClockCycles(dut.clk, max(0, start + 155 - cycle_now()))
+    await env.abort(late.tag)
+    overrides[late.tag] = dict(status=job.ABORTED, combined=1, iterations=0, weight=0)
+    await env.wait_records(5)
+
+    # waiting for a decoder slot frees its context
+    env.dec_stall = True
+    waiting = env.descriptor(slot=9)
+    await env.post(2, [waiting])
+    while not any(load["tag"] == waiting.tag for load in env.loads):
+        await ClockCycles(dut.clk, 10)
+    await ClockCycles(dut.clk, 200)
+    await env.abort(waiting.tag)
+    overrides[waiting.tag] = dict(status=job.ABORTED, combined=1, iterations=0, weight=0)
+    await env.wait_records(6)
+    env.dec_stall = False
+    assert not any(req["tag"] == waiting.tag for req in env.dec_requests)
+
+    # in a decoder slot
+    decoding = env.descriptor(slot=10)
+    env.dec_cycles[decoding.tag] = 600
+    await env.post(2, [decoding])
+    while not any(req["tag"] == decoding.tag for req in env.dec_requests):
+        await ClockCycles(dut.clk, 10)
+    await ClockCycles(dut.clk, 50)
+    await env.abort(decoding.tag)
+    overrides[decoding.tag] = dict(status=job.ABORTED, combined=1, iterations=0, weight=0)
+
+    # encoding: no effect; and a tag that matches nothing
+    encoding = env.descriptor(op=job.ENCODE)
+    env.enc_cycles[encoding.tag] = 300
+    await env.post(3, [encoding])
+    while not any(req["tag"] == encoding.tag for req in env.enc_requests):
+        await ClockCycles(dut.clk, 10)
+    await env.abort(encoding.tag)
+    await env.abort(0xBEEF)
+    await env.wait_records(8)
+
+    # an abort that lands before the descriptor is read does not touch it
+    later = env.descriptor(slot=11)
+    await env.abort(later.tag)
+    await env.post(3, [later])
+    await env.wait_records(9)
+
+    tags = [d.tag for d in (holder, queued, combine, fetching, late, waiting, decoding, encoding, later)]
+    env.check_once(tags, overrides)
+    job_of = {load["tag"]: load["job"] for load in env.loads}
+    assert any(j == job_of[fetching.tag] for _, j in env.load_aborts)
+    assert any(j == job_of[decoding.tag] for _, j in env.dec_aborts)
+    assert any(slot == 7 for _, slot in env.slot_invalidates), "aborted NEW fetch did not clear its slot"
+    assert not env.slot_valid >> 7 & 1 and env.slot_valid >> 8 & 1
+    env.check_slot_order()
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=80_000 * CLK_NS, timeout_unit="ns")
+async def flush_racing_dispatch(dut):
+    env = Env(dut, seed=17, latency=200)
+    env.ready_chance = 1.0
+    await env.start()
+    await env.setup_rings(ring_size=5)
+    all_tags = []
+    flushed = {}
+    for delay in (0, 3, 7, 150, 420):
+        descs = [env.descriptor(op=job.ENCODE) for _ in range(10)]
+        all_tags += [d.tag for d in descs]
+        posted_at = cycle_now()
+        await env.post(1, descs)
+        await ClockCycles(dut.clk, delay)
+        before = cycle_now()
+        await env.lite.write(job.FLUSH, 0b0010)
+        after = cycle_now()
+        await env.wait_records(len(all_tags))
+        read_at = {}
+        for cycle, addr in env.desc_reads:
+            read_at.setdefault(addr, []).append(cycle)
+        overrides = {}
+        for desc in descs:
+            ring, index, _ = env.posted[desc.tag]
+            cycles = read_at.get(env.desc_addr(ring, index), [])
+            record = env.record_of(desc.tag)
+            assert record is not None, f"tag {desc.tag} has no single record"
+            read = [c for c in cycles if c >= posted_at]
+            if record.status == job.FLUSHED:
+                overrides[desc.tag] = dict(status=job.FLUSHED, combined=0, iterations=0, weight=0)
+                assert all(c >= before for c in read), f"tag {desc.tag} flushed although read before the flush"
+            else:
+                assert read and read[0] <= after + 2, f"tag {desc.tag} ran although read after the flush"
+        assert any(env.record_of(d.tag).status == job.FLUSHED for d in descs) or delay >= 420
+        flushed.update(overrides)
+        env.check_once(all_tags, flushed)
+        assert await env.lite.read(job.RING_TAIL + job.RING_STRIDE) == env.ring_head[1]
+
+    # a disabled ring is flushed too, with the tags read from its descriptors
+    await env.lite.write(job.RING_CTRL + 2 * job.RING_STRIDE, 0)
+    descs = [env.descriptor(op=job.DECODE, slot=1) for _ in range(5)]
+    await env.post(2, descs)
+    await ClockCycles(dut.clk, 300)
+    assert not any(env.posted_ring_of_addr(addr) == 2 for _, addr in env.desc_reads)
+    await env.lite.write(job.FLUSH, 0b0100)
+    all_tags += [d.tag for d in descs]
+    await env.wait_records(len(all_tags))
+    for desc in descs:
+        flushed[desc.tag] = dict(status=job.FLUSHED, combined=0, iterations=0, weight=0)
+    env.check_once(all_tags, flushed)
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=80_000 * CLK_NS, timeout_unit="ns")
+async def descriptor_read_error(dut):
+    env = Env(dut, seed=19, latency=100)
+    await env.start()
+    await env.setup_rings()
+    await env.lite.write(job.IRQ_ENABLE, 0b100)
+    descs = [env.descriptor(op=job.ENCODE) for _ in range(8)]
+    env.desc_errors.add(env.desc_addr(0, 3))
+    await env.post(0, descs)
+    others = [env.descriptor(op=job.ENCODE) for _ in range(4)]
+    await ClockCycles(dut.clk, 400)
+    await env.post(1, others)
+    await env.wait_records(3 + 1 + 4)
+    await ClockCycles(dut.clk, 500)
+
+    # the ring stops behind the error, other rings go on
+    assert await env.lite.read(job.RING_CTRL) == 0
+    assert await env.lite.read(job.RING_TAIL) == 4
+    assert await env.lite.read(job.IRQ_STATUS) & 0b100
+    assert dut.irq.value == 1
+    error_records = env.records.get((0, 3, 0), [])
+    assert len(error_records) == 1 and error_records[0].status == job.DESC_ERR
+    for desc in descs[4:]:
+        assert env.record_of(desc.tag) is None
+        assert not any(req["tag"] == desc.tag for req in env.enc_requests)
+    env.check_once([d.tag for d in descs[:3] + others])
+
+    # re-enabling runs the rest exactly once
+    await env.lite.write(job.IRQ_STATUS, 0b100)
+    await env.lite.write(job.RING_CTRL, 1)
+    await env.wait_records(3 + 1 + 4 + 4)
+    await ClockCycles(dut.clk, 300)
+    del env.posted[descs[3].tag]
+    env.check_once([d.tag for d in descs[:3] + descs[4:] + others])
+    assert len(env.records.get((0, 3, 0), [])) == 1
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=80_000 * CLK_NS, timeout_unit="ns")
+async def completion_ring_full(dut):
+    env = Env(dut, seed=23, latency=30)
+    await env.start()
+    await env.setup_rings(cpl_size=2, cpl_enable=False)
+    env.consume = False
+    descs = [env.descriptor(op=job.ENCODE if i % 2 else job.DECODE, slot=i) for i in range(12)]
+    env.cpl_errors.add(CPL_BASE + 16 * 1)
+    await env.post(0, descs[:8])
+    await env.post(1, descs[8:])
+    await ClockCycles(dut.clk, 1000)
+
+    # disabled: nothing is written and the pipeline holds every job
+    assert await env.lite.read(job.CPL_HEAD) == 0
+    assert await env.lite.read(job.STATUS) == 0
+    await env.lite.write(job.CPL_CTRL, 1)
+    await ClockCycles(dut.clk, 1000)
+
+    # full at three records, nothing dropped
+    assert await env.lite.read(job.CPL_HEAD) == 3
+    assert await env.lite.read(job.IRQ_STATUS) & 0b010, "CPL_WRITE_ERR not set"
+    env.consume = True
+    await env.wait_records(11)
+    await ClockCycles(dut.clk, 300)
+    lost = [d.tag for d in descs if env.record_of(d.tag) is None]
+    assert len(lost) == 1, f"tags without a readable record: {lost}"
+    env.check_once([d.tag for d in descs if d.tag not in lost])
+    assert await env.lite.read(job.STATUS) == 1
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=60_000 * CLK_NS, timeout_unit="ns")
+async def slot_invalidate_and_code_invalidate(dut):
+    env = Env(dut, seed=29, latency=30)
+    env.ready_chance = 1.0
+    await env.start()
+    await env.setup_rings()
+
+    # SLOT_INVALIDATE while a job holds the slot waits for the release
+    first = env.descriptor(slot=12)
+    env.load_cycles[first.tag] = 500
+    await env.post(0, [first])
+    while not any(load["tag"] == first.tag for load in env.loads):
+        await ClockCycles(dut.clk, 5)
+    await env.lite.write(job.SLOT_INVALIDATE, 12)
+    await env.wait_records(1)
+    start = next(load["cycle"] for load in env.loads if load["tag"] == first.tag)
+    cycles = [cycle for cycle, slot in env.slot_invalidates if slot == 12]
+    assert cycles and cycles[0] >= start + 500
+    assert not await env.lite.read(job.SLOT_VALID) >> 12 & 1
+
+    # a free slot is invalidated at once
+    second = env.descriptor(slot=13)
+    await env.post(0, [second])
+    await env.wait_records(2)
+    assert await env.lite.read(job.SLOT_VALID) >> 13 & 1
+    await env.lite.write(job.SLOT_INVALIDATE, 13)
+    await ClockCycles(dut.clk, 5)
+    assert not await env.lite.read(job.SLOT_VALID) >> 13 & 1
+
+    # INVALIDATE of a code in use: later descriptors get BAD_CODE, BUSY until the job leaves
+    running = env.descriptor(slot=14)
+    env.dec_cycles[running.tag] = 800
+    await env.post(0, [running])
+    while not any(req["tag"] == running.tag for req in env.dec_requests):
+        await ClockCycles(dut.clk, 5)
+    await env.lite.write(job.CODE_SEL, CODE_INDEX)
+    await env.lite.write(job.CODE_CTRL, job.CODE_INVALIDATE)
+    env.table.invalidate(CODE_INDEX)
+    assert await env.lite.read(job.CODE_STATUS) == 0b10
+    refused = env.descriptor(slot=15)
+    await env.post(1, [refused])
+    await env.wait_records(4)
+    assert env.record_of(refused.tag).status == job.BAD_CODE
+    assert await env.lite.read(job.CODE_STATUS) == 0
+    env.table.valid[CODE_INDEX] = True
+    env.check_once([first.tag, second.tag, running.tag])
+    env.table.valid[CODE_INDEX] = False
+    env.check_once([refused.tag])
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=80_000 * CLK_NS, timeout_unit="ns")
+async def reset_in_traffic(dut):
+    env = Env(dut, seed=31, latency=50)
+    await env.start()
+    await env.setup_rings()
+    await env.post(0, [env.descriptor(slot=s) for s in range(6)])
+    await env.post(1, [env.descriptor(op=job.ENCODE) for _ in range(6)])
+    await ClockCycles(dut.clk, 300)
+    env.consume = False
+    async with env.lite.lock:
+        await FallingEdge(dut.clk)
+
+        # reset with work in every stage; nothing is offered while reset is low
+        dut.rst_n.value = 0
+        env.epoch += 1
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+            for name in ("desc_rd_req_valid", "cpl_wr_req_valid", "cpl_wr_data_valid", "load_req_valid",
+                         "dec_req_valid", "enc_req_valid", "s_axil_awready", "s_axil_arready"):
+                assert getattr(dut, name).value == 0, name
+            assert SLOT_INV.unpack(dut.slot_inv.value)["valid"] == 0
+        env.slot_valid = 0
+        env.ctx_owner = {}
+        env.desc_outstanding = 0
+        env.cpl_outstanding = 0
+        env.desc_reads = []
+        env.loads = []
+        env.records = {}
+        env.record_order = []
+        env.posted = {}
+        env.table = job.CodeTable()
+        dut.rst_n.value = 1
+
+    # registers read their reset values from the first access on
+    assert await env.lite.read(job.STATUS) == 1
+    for ring in range(4):
+        assert await env.lite.read(job.RING_CTRL + ring * job.RING_STRIDE) == 0
+        assert await env.lite.read(job.RING_TAIL + ring * job.RING_STRIDE) == 0
+    assert await env.lite.read(job.CPL_HEAD) == 0
+    assert await env.lite.read(job.CODE_VALID) == 0
+    assert await env.lite.read(job.SLOT_VALID) == 0
+
+    # and the block runs new work
+    await ClockCycles(dut.clk, 800)
+    await env.load_code(CODE_INDEX, codes.load("n192_r12"))
+    await env.setup_rings()
+    env.consume = True
+    descs = [env.descriptor(slot=s) for s in range(4)] + [env.descriptor(op=job.ENCODE) for _ in range(4)]
+    await env.post(2, descs)
+    await env.wait_records(8)
+    env.check_once([d.tag for d in descs])
+    env.assert_clean()
+
+
+def run(testcase=None, sim=None, name="default", seed=41):
+    kl_sim.run_cocotb(
+        toplevel="tb_kl_jobq",
+        sources=SOURCES,
+        test_module="test_kl_jobq",
+        test_dir=HERE,
+        build_dir=BUILD / name,
+        seed=seed,
+        testcase=testcase,
+        sim=sim,
+        random_module="tb_kl_jobq",
+        timeout_s=1200,
+    )
+    # assertion messages do not always end the simulator with an error code
+    log = BUILD / name / kl_sim._sim_name(sim) / "sim.log"
+    errors = [line for line in log.read_text(errors="replace").splitlines()
+              if line.lstrip().startswith(("ERROR", "%Error"))]
+    assert not errors, "\n".join(errors[:10])
+
+
+@pytest.mark.unit
+def test_kl_jobq():
+    run()
+
+
+@pytest.mark.unit
+def test_kl_jobq_verilator():
+    run(sim="verilator", name="verilator")
