@@ -107,6 +107,8 @@ def _cocotb_env(toplevel, test_module, test_dir, results, seed, testcase, extra_
             "COCOTB_RANDOM_SEED": str(seed),
         }
     )
+    # Rewrite asserts only in test modules, so compiled library code such as galois keeps working
+    env.setdefault("COCOTB_REWRITE_ASSERTION_FILES", "test_*.py")
     env.pop("COCOTB_TEST_FILTER", None)
     if testcase:
         names = [testcase] if isinstance(testcase, str) else list(testcase)
@@ -173,6 +175,18 @@ def _errors(log):
     except OSError:
         return []
     return [line.strip() for line in lines if re.match(r"\s*(%?Error|ERROR|FATAL|Fatal)\b", line)][:5]
+
+
+ASSERTION_LINE = re.compile(r"^\s*(\[[^\]]*\]\s*)?(ERROR: \S+\.s?vh?:\d+|%Error: \S+\.s?vh?:\d+)")
+
+
+def _assertion_errors(log):
+    """Lines where the design reported $error or a failed assertion, which the simulator may not turn into an exit code."""
+    try:
+        lines = log.read_text(errors="replace").splitlines()
+    except OSError:
+        return []
+    return [line.strip() for line in lines if ASSERTION_LINE.match(line)]
 
 
 def _run(commands, cwd, env, log, timeout_s):
@@ -271,6 +285,10 @@ def run_cocotb(toplevel, sources, test_module, test_dir, build_dir, seed=1, para
         problems += _errors(log)
     if not passed and not failed:
         problems.append("no test ran")
+    design_errors = _assertion_errors(log)
+    if design_errors:
+        problems.append(f"{len(design_errors)} design error or assertion lines, first ones:")
+        problems += design_errors[:5]
     if problems:
         raise AssertionError("\n".join(problems) + f"\n(log {log})\n{_tail(log)}")
     return passed
