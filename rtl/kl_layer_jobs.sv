@@ -1,0 +1,217 @@
+// Job intake of the decoder. A job takes the lowest free decoder slot, its code's
+// entries are read from the code table into the slot's own table, rows in order, and
+// the other block row of every column is noted beside each entry. The slot starts
+// decoding when its table is complete.
+module kl_layer_jobs
+  import kl_pkg::*;
+  import kl_layer_pkg::*;
+#(
+    /* verilator lint_off UNUSEDPARAM */  // Cfg is carried for a uniform module interface
+    parameter kl_cfg_t Cfg = KL_CFG,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter type req_t = kl_dec_req_t
+) (
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  kl_code_table_t                                  codes,
+    output kl_entry_req_t                                   entry_req,
+    output logic                                            entry_req_valid,
+    input  logic                                            entry_req_ready,
+    input  kl_entry_rsp_t                                   entry_rsp,
+    input  logic                                            entry_rsp_valid,
+    input  req_t                                            dec_req,
+    input  logic                                            dec_req_valid,
+    output logic                                            dec_req_ready,
+    input  logic           [ DEC_SLOTS-1:0]                 slot_idle,
+    output logic           [ DEC_SLOTS-1:0]                 slot_load,
+    output logic           [ DEC_SLOTS-1:0]                 slot_loaded,
+    output kl_slot_cfg_t   [ DEC_SLOTS-1:0]                 slot_cfg,
+    input  kl_dslot_t                                       fe_slot,
+    input  logic           [ENTRY_BITS-1:0]                 fe_index,
+    output kl_link_t                                        fe_link,
+    input  kl_dslot_t                                       be_slot,
+    input  logic           [ENTRY_BITS-1:0]                 be_index,
+    output kl_link_t                                        be_link,
+    input  logic           [ DEC_SLOTS-1:0][ENTRY_BITS-1:0] eng_index,
+    output kl_link_t       [ DEC_SLOTS-1:0]                 eng_link,
+    input  logic           [ DEC_SLOTS-1:0][ENTRY_BITS-1:0] syn_index,
+    output kl_link_t       [ DEC_SLOTS-1:0]                 syn_link
+);
+
+  localparam int unsigned CountBits = ENTRY_BITS + 1;
+
+  typedef enum logic {
+    LOAD_IDLE,
+    LOAD_FETCH
+  } load_state_e;
+
+  load_state_e state_q;
+  kl_dslot_t slot_q;
+  kl_dslot_t free_slot;
+  logic accept;
+  logic [CODE_BITS-1:0] code_q;
+  logic [CountBits-1:0] entries_q;
+  logic [CountBits-1:0] sent_q;
+  logic [CountBits-1:0] received_q;
+  logic [ROW_BITS:0] walk_q;
+  logic [ENTRY_BITS-1:0] walk_sum_q;
+  logic walk_done;
+  logic fetch_done;
+  /* verilator lint_off UNUSEDSIGNAL */  // the decoder needs only part of a code's fields
+  kl_code_t code;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [MAX_NB-1:0] seen_q;
+  logic [MAX_NB-1:0][ROW_BITS-1:0] first_row_q;
+  logic [MAX_NB-1:0][ENTRY_BITS-1:0] first_index_q;
+
+  kl_link_t table_q[DEC_SLOTS][MAX_ENTRIES];
+
+  function automatic kl_link_t read_link(kl_dslot_t slot, logic [ENTRY_BITS-1:0] index);
+    return {1'b0, index} < (ENTRY_BITS + 1)'(MAX_ENTRIES) ? table_q[slot][index] : '0;
+  endfunction
+
+  // slot choice
+  always_comb begin
+    free_slot = '0;
+    for (int slot = DEC_SLOTS - 1; slot >= 0; slot--) begin
+      if (slot_idle[slot]) free_slot = DSLOT_BITS'(slot);
+    end
+  end
+
+  assign dec_req_ready = state_q == LOAD_IDLE && |slot_idle;
+  assign accept = dec_req_valid && dec_req_ready;
+  assign code = codes[dec_req.code];
+
+  // fetch
+  assign walk_done = walk_q == (ROW_BITS + 1)'(MAX_MB);
+  assign fetch_done = received_q == entries_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q    <= LOAD_IDLE;
+      slot_q     <= '0;
+      code_q     <= '0;
+      entries_q  <= '0;
+      sent_q     <= '0;
+      received_q <= '0;
+      walk_q     <= '0;
+      walk_sum_q <= '0;
+      seen_q     <= '0;
+    end else begin
+      case (state_q)
+        LOAD_IDLE: begin
+          if (accept) begin
+            state_q    <= LOAD_FETCH;
+            slot_q     <= free_slot;
+            code_q     <= dec_req.code;
+            entries_q  <= CountBits'({code.nb, 1'b0});
+            sent_q     <= '0;
+            received_q <= '0;
+            walk_q     <= '0;
+            walk_sum_q <= '0;
+            seen_q     <= '0;
+          end
+        end
+        default: begin
+          if (entry_req_valid && entry_req_ready) sent_q <= sent_q + 1'b1;
+          if (entry_rsp_valid) begin
+            received_q <= received_q + 1'b1;
+            seen_q[entry_rsp.entry.col] <= 1'b1;
+          end
+          if (!walk_done) begin
+            walk_q <= walk_q + 1'b1;
+            walk_sum_q <= walk_sum_q + ENTRY_BITS'(slot_cfg[slot_q].row_weight[walk_q[ROW_BITS-1:0]]);
+          end
+          if (fetch_done && walk_done) state_q <= LOAD_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign entry_req_valid = state_q == LOAD_FETCH && sent_q != entries_q;
+  assign entry_req.code  = code_q;
+  assign entry_req.index = ENTRY_BITS'(sent_q);
+
+  for (genvar slot = 0; slot < DEC_SLOTS; slot++) begin : g_slot_event
+    assign slot_load[slot] = accept && free_slot == DSLOT_BITS'(slot);
+    assign slot_loaded[slot] = state_q == LOAD_FETCH && fetch_done && walk_done &&
+        slot_q == DSLOT_BITS'(slot);
+  end
+
+  // slot configuration
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < DEC_SLOTS; slot++) begin
+      if (slot_load[slot]) begin
+        slot_cfg[slot].job <= dec_req.job;
+        slot_cfg[slot].ctx <= dec_req.ctx;
+        slot_cfg[slot].iter_limit <= dec_req.iter_limit;
+        slot_cfg[slot].offset <= dec_req.offset;
+        slot_cfg[slot].out_addr <= dec_req.out_addr;
+        slot_cfg[slot].z <= Z_BITS'(code.z);
+        slot_cfg[slot].q <= Q_BITS'(code.z >> BEAT_BITS);
+        slot_cfg[slot].nb <= code.nb;
+        slot_cfg[slot].mb <= code.mb;
+        slot_cfg[slot].row_weight <= code.row_weight;
+        slot_cfg[slot].e16 <= E16_BITS'(code.nb) * E16_BITS'(code.z >> (BEAT_BITS - 1));
+        slot_cfg[slot].k          <= (SYM_IDX_BITS'(code.nb) - SYM_IDX_BITS'(code.mb)) * SYM_IDX_BITS'(code.z);
+        slot_cfg[slot].info <= SYM_IDX_BITS'(code.shorten);
+      end
+      if (state_q == LOAD_FETCH && slot_q == DSLOT_BITS'(slot)) begin
+        if (!walk_done) slot_cfg[slot].row_base[walk_q[ROW_BITS-1:0]] <= walk_sum_q;
+        // info is loaded with S and becomes K - S once K is known
+        if (walk_q == '0) slot_cfg[slot].info <= slot_cfg[slot].k - slot_cfg[slot].info;
+      end
+    end
+  end
+
+  // entry table, with the other row of every column once both entries are in
+  always_ff @(posedge clk) begin
+    if (state_q == LOAD_FETCH && entry_rsp_valid) begin
+      kl_entry_t entry;
+      logic [ENTRY_BITS-1:0] index;
+      entry = entry_rsp.entry;
+      index = ENTRY_BITS'(received_q);
+      table_q[slot_q][index].col   <= entry.col;
+      table_q[slot_q][index].shift <= entry.shift;
+      table_q[slot_q][index].coef  <= entry.coef;
+      table_q[slot_q][index].upper <= seen_q[entry.col];
+      table_q[slot_q][index].other <= first_row_q[entry.col];
+      if (seen_q[entry.col]) begin
+        table_q[slot_q][first_index_q[entry.col]].other <= entry.row;
+      end else begin
+        first_row_q[entry.col]   <= entry.row;
+        first_index_q[entry.col] <= index;
+      end
+    end
+  end
+
+  // table reads
+  assign fe_link = read_link(fe_slot, fe_index);
+  assign be_link = read_link(be_slot, be_index);
+
+  for (genvar slot = 0; slot < DEC_SLOTS; slot++) begin : g_slot_read
+    assign eng_link[slot] = read_link(DSLOT_BITS'(slot), eng_index[slot]);
+    assign syn_link[slot] = read_link(DSLOT_BITS'(slot), syn_index[slot]);
+  end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
+  assert property (@(posedge clk) disable iff (!rst_n) entry_req_valid && !entry_req_ready |=>
+      entry_req_valid && $stable(
+      entry_req
+  ))
+  else $error("kl_layer_jobs: entry request changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_rsp_valid |-> state_q == LOAD_FETCH && received_q < sent_q)
+  else $error("kl_layer_jobs: entry response without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == LOAD_FETCH && entry_rsp_valid && seen_q[entry_rsp.entry.col] |->
+      first_row_q[entry_rsp.entry.col] < entry_rsp.entry.row)
+  else $error("kl_layer_jobs: entries are not in row order");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
