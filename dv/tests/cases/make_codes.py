@@ -1,0 +1,337 @@
+#!/usr/bin/env python3
+"""Generates the test codes in codes/*.json, the four decoder codes and the illegal ones for each refuse reason."""
+
+import argparse
+import json
+from pathlib import Path
+
+import galois
+import numpy as np
+
+GF = galois.GF(2**6, irreducible_poly="x^6+x+1")
+SEED = 6464
+OUT_DIR = Path(__file__).resolve().parent / "codes"
+
+
+_ELEMENTS = GF.elements
+_MUL = (_ELEMENTS[:, None] * _ELEMENTS[None, :]).view(np.ndarray).tolist()
+_INV = [0] + (GF.Ones(63) / _ELEMENTS[1:]).view(np.ndarray).tolist()
+
+
+def gf_mul(a, b):
+    return _MUL[a][b]
+
+
+def gf_div(a, b):
+    return _MUL[a][_INV[b]]
+
+
+# base graphs, given as the pair of block rows of every information column
+BASES = {
+    "n192_r12": {
+        "z": 32, "nb": 6, "mb": 3,
+        "info_rows": [(0, 1), (1, 2), (0, 2)],
+        "punct": 0, "shorten": 0,
+        "distinct_parity": True,
+    },
+    "n384_r13": {
+        "z": 64, "nb": 6, "mb": 4,
+        "info_rows": [(0, 2), (1, 3)],
+        "punct": 16, "shorten": 16,
+    },
+    "n384_r56": {
+        "z": 16, "nb": 24, "mb": 4,
+        "info_rows": [(0, 1)] * 3 + [(1, 2)] * 3 + [(2, 3)] * 3 + [(0, 3)] * 3 + [(0, 2)] * 4 + [(1, 3)] * 4,
+        "punct": 16, "shorten": 32,
+        "walk_len": 5, "coef_walk_len": 4,
+    },
+    "n288_r23": {
+        "z": 48, "nb": 6, "mb": 2,
+        "info_rows": [(0, 1)] * 4,
+        "punct": 0, "shorten": 24,
+        "k0_skew": (0, 5, -2, 3),
+    },
+}
+
+
+def column_rows(base):
+    mb = base["mb"]
+    rows = list(base["info_rows"])
+    rows += [tuple(sorted((j, (j + 1) % mb))) for j in range(mb)]
+    return rows
+
+
+def directed_edges(rows, shifts):
+    """Each block column as two directed edges between its block rows, with its voltage."""
+    edges = []
+    for col, ((r0, r1), (s0, s1)) in enumerate(zip(rows, shifts)):
+        # VN t of the column meets row r at position (t - s) mod z
+        edges.append((r0, r1, col, s0 - s1))
+        edges.append((r1, r0, col, s1 - s0))
+    return edges
+
+
+def walk_counts(rows, shifts, z, max_len):
+    """Tailless closed walks of the base graph with zero voltage, by length.
+
+    Each one lifts to cycles (or repeated cycles) of that length in the check
+    graph, so the counts rank shift sets by their short cycles.
+    """
+    edges = directed_edges(rows, shifts)
+    count = len(edges)
+    step = np.array([[int(a[1] == b[0] and a[2] != b[2]) for b in edges] for a in edges])
+    volt = np.array([e[3] % z for e in edges])
+    state = np.zeros((count, count, z), dtype=np.int64)
+    state[np.arange(count), np.arange(count), volt] = 1
+    closes = step.T.astype(bool)
+    counts = []
+    for _ in range(2, max_len + 1):
+        state = np.einsum("fev,eg->fgv", state, step)
+        for g in range(count):
+            state[:, g] = np.roll(state[:, g], volt[g], axis=-1)
+        counts.append(int(state[:, :, 0][closes].sum()))
+    return counts
+
+
+def zero_walks(rows, shifts, z, max_len):
+    """Base walks whose lifts are simple cycles, as lists of directed edges."""
+    edges = directed_edges(rows, shifts)
+    result = []
+
+    def extend(path, visited, total):
+        last = edges[path[-1]]
+        first = edges[path[0]]
+        for index, edge in enumerate(edges):
+            if edge[0] != last[1] or edge[2] == last[2]:
+                continue
+            vertex = (edge[1], (total + edge[3]) % z)
+            if vertex == (first[0], 0):
+                if edge[2] != first[2]:
+                    result.append(path + [index])
+                continue
+            if vertex in visited or len(path) + 1 == max_len:
+                continue
+            visited.add(vertex)
+            extend(path + [index], visited, total + edge[3])
+            visited.discard(vertex)
+
+    for index, edge in enumerate(edges):
+        extend([index], {(edge[0], 0), (edge[1], edge[3] % z)}, edge[3])
+    return result, edges
+
+
+def bad_walk(walk, edges, coef):
+    """True when the lifted cycles of this walk carry a nonzero codeword."""
+    product = 1
+    for here, nxt in zip(walk, walk[1:] + walk[:1]):
+        row = edges[here][1]
+        product = gf_mul(product, gf_div(coef[(row, edges[here][2])], coef[(row, edges[nxt][2])]))
+    return product == 1
+
+
+def closing(mb, parity_coef):
+    a = [parity_coef[(j, j)] for j in range(mb)]
+    b = [parity_coef[(j, (j - 1) % mb)] for j in range(mb)]
+    w = [1]
+    for j in range(mb - 1):
+        w.append(gf_div(gf_mul(w[j], a[j]), b[j + 1]))
+    return gf_mul(w[-1], a[-1]) ^ b[0]
+
+
+def design(name, base, rng, shift_trials, coef_trials):
+    z, nb, mb = base["z"], base["nb"], base["mb"]
+    rows = column_rows(base)
+    info = nb - mb
+    walk_len = base.get("walk_len", 6)
+
+    # shifts: fewest zero-voltage walks, shortest first
+    best = None
+    for _ in range(shift_trials):
+        shifts = [tuple(int(s) for s in rng.integers(0, z, 2)) for _ in range(info)] + [(0, 0)] * mb
+        counts = walk_counts(rows, shifts, z, walk_len)
+        if best is None or counts < best[0]:
+            best = (counts, shifts)
+    counts, shifts = best
+
+    # coefficients: nonsingular parity part, fewest short cycles that carry a codeword
+    walks, edges = zero_walks(rows, shifts, z, base.get("coef_walk_len", walk_len))
+    best = None
+    for _ in range(coef_trials):
+        coef = {}
+        for col, pair in enumerate(rows):
+            for r in pair:
+                coef[(r, col)] = int(rng.integers(1, 64))
+        parity = {(r, col - info): value for (r, col), value in coef.items() if col >= info}
+        if closing(mb, parity) == 0:
+            continue
+        if base.get("distinct_parity") and any(
+            coef[(r0, col)] == coef[(r1, col)] for col, (r0, r1) in enumerate(rows) if col >= info
+        ):
+            continue
+        bad = sum(bad_walk(walk, edges, coef) for walk in walks)
+        if best is None or bad < best[0]:
+            best = (bad, coef)
+        if bad == 0:
+            break
+    bad, coef = best
+
+    entries = []
+    for col, pair in enumerate(rows):
+        for r, s in zip(pair, shifts[col]):
+            entries.append([r, col, s, coef[(r, col)]])
+    entries.sort()
+
+    n = nb * z
+    length = 6 * (n - base["punct"] - base["shorten"])
+    skew = base.get("k0_skew", (0, 0, 0, 0))
+    k0 = [(length * rv) // 4 + skew[rv] for rv in range(4)]
+    girth = 2 * (2 + next(i for i, c in enumerate(counts) if c))
+    stats = {"girth": girth, "walks": counts, "short": len(walks), "bad": bad}
+    return {
+        "name": name,
+        "z": z, "nb": nb, "mb": mb,
+        "punct": base["punct"], "shorten": base["shorten"],
+        "k0": k0,
+        "entries": entries,
+        "refuse": 0,
+    }, stats
+
+
+def dual_diagonal_code(z, nb, mb, info_rows, k0=(0, 0, 0, 0), punct=0, shorten=0):
+    """A plain legal code with simple shifts, the starting point of the illegal ones."""
+    rows = list(info_rows) + [tuple(sorted((j, (j + 1) % mb))) for j in range(mb)]
+    entries = []
+    info = nb - mb
+    for col, pair in enumerate(rows):
+        for r in pair:
+            shift = 0 if col >= info else (col + 3 * r) % z
+            entries.append([r, col, shift, 1 + (7 * col + 11 * r) % 63])
+    entries.sort()
+    return {"z": z, "nb": nb, "mb": mb, "punct": punct, "shorten": shorten, "k0": list(k0), "entries": entries}
+
+
+def find(entries, row, col):
+    return next(e for e in entries if e[0] == row and e[1] == col)
+
+
+def illegal_codes():
+    base = lambda: dual_diagonal_code(16, 6, 3, [(0, 1), (1, 2), (0, 2)])
+    codes = {}
+
+    # DIMENSIONS
+    codes["bad_dimensions_z40"] = dict(base(), z=40), 1
+    codes["bad_dimensions_mb1"] = dual_diagonal_code(16, 6, 2, [(0, 1)] * 4), 1
+    codes["bad_dimensions_mb1"][0]["mb"] = 1
+    codes["bad_dimensions_n448"] = dual_diagonal_code(64, 7, 3, [(0, 1), (1, 2), (0, 2), (0, 1)]), 1
+    codes["bad_dimensions_rate67"] = dual_diagonal_code(16, 14, 2, [(0, 1)] * 12), 1
+    codes["bad_dimensions_rate16"] = dual_diagonal_code(16, 6, 5, [(0, 2)]), 1
+    codes["bad_dimensions_mb13"] = dual_diagonal_code(
+        16, 20, 13, [(j, (j + 2) % 13) for j in range(7)]
+    ), 1
+    wide = dual_diagonal_code(16, 24, 4, [(0, 2)] * 10 + [(1, 3)] * 10)
+    wide["nb"] = 25
+    codes["bad_dimensions_nb25"] = wide, 1
+
+    # ORDER
+    swapped = base()
+    swapped["entries"][1], swapped["entries"][2] = swapped["entries"][2], swapped["entries"][1]
+    codes["bad_order_swapped"] = swapped, 2
+    high_row = base()
+    high_row["entries"][-1][0] = 3
+    codes["bad_order_row"] = high_row, 2
+    high_col = base()
+    find(high_col["entries"], 2, 5)[1] = 6
+    codes["bad_order_column"] = high_col, 2
+
+    # SAME_ROW: column 0 placed twice in row 0, row 1 loses it
+    same = base()
+    entries = [e for e in same["entries"] if not (e[0] == 1 and e[1] == 0)]
+    entries.append([0, 0, 5, 9])
+    same["entries"] = sorted(entries)
+    codes["bad_same_row"] = same, 3
+
+    # COLUMN_WEIGHT: column 2 takes column 1's place in row 1
+    weight = base()
+    find(weight["entries"], 1, 1)[1] = 2
+    weight["entries"].sort()
+    codes["bad_column_weight"] = weight, 4
+
+    # ROW_WEIGHT
+    low = dual_diagonal_code(16, 6, 3, [(0, 1), (0, 1), (0, 1)])
+    codes["bad_row_weight_2"] = low, 5
+    high = dual_diagonal_code(16, 18, 3, [(0, 1)] * 10 + [(0, 2)] * 1 + [(1, 2)] * 4)
+    codes["bad_row_weight_13"] = high, 5
+
+    # ENTRY
+    zero = base()
+    zero["entries"][0][3] = 0
+    codes["bad_entry_coef0"] = zero, 6
+    shift = base()
+    shift["entries"][0][2] = 16
+    codes["bad_entry_shift"] = shift, 6
+
+    # PARITY
+    parity_shift = base()
+    find(parity_shift["entries"], 1, 4)[2] = 1
+    codes["bad_parity_shift"] = parity_shift, 7
+    parity_shape = dual_diagonal_code(16, 6, 3, [(0, 1), (1, 2), (0, 2)])
+    # parity column 3 moves from rows (0, 1) to rows (0, 2), info column 2 from (0, 2) to (0, 1)
+    find(parity_shape["entries"], 1, 3)[0] = 2
+    find(parity_shape["entries"], 2, 2)[0] = 1
+    parity_shape["entries"].sort()
+    codes["bad_parity_shape"] = parity_shape, 7
+
+    # SINGULAR: D = w2 a2 + b0 = 0
+    singular = base()
+    a = [find(singular["entries"], j, 3 + j)[3] for j in range(3)]
+    b = [find(singular["entries"], j, 3 + (j - 1) % 3)[3] for j in range(3)]
+    w1 = gf_div(a[0], b[1])
+    w2 = gf_div(gf_mul(w1, a[1]), b[2])
+    find(singular["entries"], 0, 5)[3] = gf_mul(w2, a[2])
+    codes["bad_singular"] = singular, 8
+
+    # RATE_MATCH
+    codes["bad_rate_match_ps"] = dict(base(), punct=24, shorten=24), 9
+    k0 = base()
+    k0["k0"] = [0, 100, 6 * 96, 10]
+    codes["bad_rate_match_k0"] = k0, 9
+
+    # the starting point must fail nothing but the check under test
+    start = base()
+    parity = {(r, c - 3): h for r, c, _, h in start["entries"] if c >= 3}
+    assert closing(3, parity) != 0
+
+    result = {}
+    for name, (data, reason) in codes.items():
+        data = dict(data, name=name, refuse=reason)
+        result[name] = data
+    return result
+
+
+def write(name, data):
+    text = json.dumps(data, indent=None, separators=(", ", ": "))
+    # one entry a line keeps diffs readable
+    text = text.replace("[[", "[\n    [").replace("], [", "],\n    [").replace("]], ", "]\n  ], ")
+    (OUT_DIR / f"{name}.json").write_text(text + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--shift-trials", type=int, default=300)
+    parser.add_argument("--coef-trials", type=int, default=3000)
+    args = parser.parse_args()
+
+    OUT_DIR.mkdir(exist_ok=True)
+    rng = np.random.default_rng(SEED)
+    for name, base in BASES.items():
+        data, stats = design(name, base, rng, args.shift_trials, args.coef_trials)
+        write(name, data)
+        print(f"{name}: Tanner girth {stats['girth']}, zero-voltage walks by length {stats['walks']}, "
+              f"{stats['bad']} of {stats['short']} short ones carry a codeword")
+    for name, data in illegal_codes().items():
+        write(name, data)
+        print(f"{name}: refuse {data['refuse']}")
+
+
+if __name__ == "__main__":
+    main()
