@@ -1,0 +1,194 @@
+#!/usr/bin/env python3
+"""Accuracy of the fixed-point decoder against the floating-point sum-product decoder."""
+
+import argparse
+import math
+import os
+import sys
+import time
+from multiprocessing import Pool
+from pathlib import Path
+
+# one BLAS thread per worker, since the workers already fill the cores
+for _variable in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(_variable, "1")
+
+import numpy as np  # noqa: E402
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from klmodel import channel, code, decoder, fft_spa, galois_ref  # noqa: E402
+
+REPO = Path(__file__).resolve().parents[2]
+TARGET_FER = 1e-2
+SEED = 1152
+CHUNK = 250
+
+
+def parse_range(text):
+    if ":" in text:
+        start, stop, step = (float(part) for part in text.split(":"))
+        count = int(round((stop - start) / step)) + 1
+        return [round(start + step * i, 4) for i in range(count)]
+    return [float(part) for part in text.split(",")]
+
+
+def frames_of(code_name, ebn0, point, chunk, count):
+    """The noisy frames of one chunk, the same for every decoder.
+
+    The seed takes the point's index in the sorted list of all points, so the
+    same command line always sees the same frames.
+    """
+    this = code.load(code_name)
+    rng = np.random.default_rng([SEED, point, chunk])
+    words = galois_ref.random_codewords(this, count, rng)
+    llr = channel.transmit(words, ebn0, channel.rate(this), rng)
+    return this, words, llr
+
+
+def run(job):
+    kind, code_name, ebn0, point, chunk, count, iterations, offset, scale = job
+    this, words, llr = frames_of(code_name, ebn0, point, chunk, count)
+    if kind == "float":
+        decided, used, weight = fft_spa.decode(this, llr, iterations)
+    else:
+        soft = channel.plain_soft(this, channel.quantize(llr, scale))
+        decided, used, weight = decoder.decode(this, soft, iterations, offset)
+    info = this.info_index()
+    wrong = np.any(decided[:, info] != words[:, info], axis=1)
+    undetected = int(np.count_nonzero(wrong & (weight == 0)))
+    return kind, offset, ebn0, int(np.count_nonzero(wrong)), count, int(used.sum()), undetected
+
+
+def crossing(points):
+    """Eb/N0 where the FER falls through the target, interpolated in log FER, or None if no pair brackets it."""
+    points = sorted(points)
+    for (x0, f0, n0), (x1, f1, n1) in zip(points, points[1:]):
+        if f0 >= TARGET_FER > f1:
+            # a point without errors counts as half an error so the log stays finite
+            y0 = math.log10(max(f0, 0.5 / n0))
+            y1 = math.log10(max(f1, 0.5 / n1))
+            return x0 + (x1 - x0) * (math.log10(TARGET_FER) - y0) / (y1 - y0)
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--code", default="n192_r12")
+    parser.add_argument("--frames", type=int, default=2000)
+    parser.add_argument("--iterations", type=int, default=30)
+    parser.add_argument("--offsets", default="0,1,2,3,4,5,6,8,12")
+    parser.add_argument("--ebn0", default="1.5:3.0:0.25", help="start:stop:step or a list, in dB")
+    parser.add_argument("--float-ebn0", default=None, help="points of the float decoder, default as --ebn0")
+    parser.add_argument("--scale", type=float, default=channel.SCALE)
+    parser.add_argument("--target-gap", type=float, default=0.25)
+    parser.add_argument("--jobs", type=int, default=8)
+    parser.add_argument("--out", default=str(REPO / "build" / "model" / "accuracy"))
+    args = parser.parse_args()
+
+    fixed_points = parse_range(args.ebn0)
+    float_points = parse_range(args.float_ebn0) if args.float_ebn0 else fixed_points
+    offsets = [int(value) for value in args.offsets.split(",")]
+    all_points = sorted(set(fixed_points) | set(float_points))
+    index = {ebn0: i for i, ebn0 in enumerate(all_points)}
+    chunks = [(c, min(CHUNK, args.frames - c * CHUNK)) for c in range(math.ceil(args.frames / CHUNK))]
+
+    jobs = []
+    for ebn0 in float_points:
+        for chunk, count in chunks:
+            jobs.append(("float", args.code, ebn0, index[ebn0], chunk, count, args.iterations, None, None))
+    for offset in offsets:
+        for ebn0 in fixed_points:
+            for chunk, count in chunks:
+                jobs.append(("fixed", args.code, ebn0, index[ebn0], chunk, count, args.iterations, offset, args.scale))
+
+    started = time.time()
+    totals = {}
+    with Pool(args.jobs) as pool:
+        for done, (kind, offset, ebn0, errors, count, used, undetected) in enumerate(pool.imap_unordered(run, jobs)):
+            if (done + 1) % 20 == 0:
+                print(f"{done + 1} of {len(jobs)} chunks, {time.time() - started:.0f} s", file=sys.stderr, flush=True)
+            entry = totals.setdefault((kind, offset, ebn0), [0, 0, 0, 0])
+            entry[0] += errors
+            entry[1] += count
+            entry[2] += used
+            entry[3] += undetected
+    elapsed = time.time() - started
+
+    # curves and crossings
+    curves = {}
+    for (kind, offset, ebn0), (errors, count, used, _) in totals.items():
+        curves.setdefault((kind, offset), []).append((ebn0, errors / count, count))
+    reference = crossing(curves[("float", None)])
+    results = {offset: crossing(curves[("fixed", offset)]) for offset in offsets}
+    usable = {offset: value for offset, value in results.items() if value is not None}
+    best = min(usable, key=usable.get) if usable else None
+
+    # table
+    columns = ["float"] + [f"offset {offset}" for offset in offsets]
+    lines = [
+        f"Code {args.code}, BPSK over AWGN, {args.frames} frames a point, iteration limit {args.iterations}, "
+        f"N_OP 16, input scale {args.scale:g} per LLR unit",
+        "",
+        "Frame error rate (mean iterations)",
+        "",
+    ]
+    header = f"{'Eb/N0 dB':>9} " + " ".join(f"{name:>16}" for name in columns)
+    lines += [header, "-" * len(header)]
+    for ebn0 in all_points:
+        cells = []
+        for kind, offset in [("float", None)] + [("fixed", offset) for offset in offsets]:
+            entry = totals.get((kind, offset, ebn0))
+            if entry is None:
+                cells.append(f"{'':>16}")
+            else:
+                errors, count, used, _ = entry
+                cells.append(f"{errors / count:>9.4f} ({used / count:4.1f})")
+        lines.append(f"{ebn0:>9.2f} " + " ".join(cells))
+    lines.append("")
+    lines.append(f"Eb/N0 at FER {TARGET_FER:g}, interpolated in log FER")
+    lines.append("")
+    lines.append(f"  float sum-product: {_db(reference)}")
+    for offset in offsets:
+        gap = "" if results[offset] is None or reference is None else f", gap {results[offset] - reference:+.3f} dB"
+        lines.append(f"  fixed, offset {offset:>2}: {_db(results[offset])}{gap}")
+    lines.append("")
+    if reference is None:
+        lines.append("The float decoder's crossing is not bracketed, so there is no gap. Widen --float-ebn0.")
+    elif best is None:
+        lines.append("No offset has its crossing bracketed, so there is no gap. Widen --ebn0.")
+    else:
+        gap = usable[best] - reference
+        verdict = "meets" if gap <= args.target_gap else "misses"
+        lines.append(
+            f"Chosen offset {best}: gap {gap:.3f} dB, which {verdict} the {args.target_gap:g} dB target."
+        )
+    undetected = {kind: sum(entry[3] for key, entry in totals.items() if key[0] == kind) for kind in ("float", "fixed")}
+    lines.append(
+        f"Frame errors with a zero syndrome (a wrong codeword): float {undetected['float']}, "
+        f"fixed {undetected['fixed']} over all offsets."
+    )
+    lines.append(f"Run time {elapsed:.0f} s on {args.jobs} processes.")
+    text = "\n".join(lines)
+
+    out = Path(args.out)
+    out.parent.mkdir(parents=True, exist_ok=True)
+    out.with_suffix(".txt").write_text(text + "\n")
+    with open(out.with_suffix(".csv"), "w") as handle:
+        handle.write("decoder,offset,ebn0_db,frames,errors,undetected,fer,mean_iterations\n")
+        for (kind, offset, ebn0), (errors, count, used, undetected) in sorted(
+            totals.items(), key=lambda item: (item[0][0], item[0][1] or 0, item[0][2])
+        ):
+            handle.write(f"{kind},{'' if offset is None else offset},{ebn0},{count},{errors},{undetected},"
+                         f"{errors / count:.6f},{used / count:.3f}\n")
+    print(text)
+    print(f"Written to {out.with_suffix('.txt')} and {out.with_suffix('.csv')}")
+    return 0
+
+
+def _db(value):
+    return "not bracketed" if value is None else f"{value:.3f} dB"
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,3 @@
+"""Bit-exact model of Klatovy-LDPC."""
+
+from . import channel, code, decoder, ems, fft_spa, gf  # noqa: F401

@@ -1,0 +1,296 @@
+"""Quasi-cyclic GF(64) codes, their commit checks and the code files of the test cases."""
+
+import json
+from pathlib import Path
+
+import numpy as np
+
+from . import gf
+
+ACCEPTED = 0
+DIMENSIONS = 1
+ORDER = 2
+SAME_ROW = 3
+COLUMN_WEIGHT = 4
+ROW_WEIGHT = 5
+ENTRY = 6
+PARITY = 7
+SINGULAR = 8
+RATE_MATCH = 9
+BUSY = 10
+
+REASON_NAMES = {
+    ACCEPTED: "ACCEPTED",
+    DIMENSIONS: "DIMENSIONS",
+    ORDER: "ORDER",
+    SAME_ROW: "SAME_ROW",
+    COLUMN_WEIGHT: "COLUMN_WEIGHT",
+    ROW_WEIGHT: "ROW_WEIGHT",
+    ENTRY: "ENTRY",
+    PARITY: "PARITY",
+    SINGULAR: "SINGULAR",
+    RATE_MATCH: "RATE_MATCH",
+    BUSY: "BUSY",
+}
+
+CIRCULANTS = (16, 32, 48, 64)
+MAX_NB = 24
+MAX_MB = 12
+MAX_N = 384
+MIN_ROW_WEIGHT = 3
+MAX_ROW_WEIGHT = 12
+TABLE_ENTRIES = 2 * MAX_NB
+
+# widths of the register fields that hold a code
+_FIELD_LIMITS = {"z": 127, "nb": 31, "mb": 15, "punct": 511, "shorten": 511, "k0": 4095}
+_ENTRY_LIMITS = (15, 31, 63, 63)
+
+CODE_DIR = Path(__file__).resolve().parents[2] / "tests" / "cases" / "codes"
+
+
+class Code:
+    def __init__(self, z, nb, mb, entries, punct=0, shorten=0, k0=(0, 0, 0, 0), name=None):
+        self.z = int(z)
+        self.nb = int(nb)
+        self.mb = int(mb)
+        self.punct = int(punct)
+        self.shorten = int(shorten)
+        self.k0 = tuple(int(value) for value in k0)
+        self.entries = [tuple(int(field) for field in entry) for entry in entries]
+        self.name = name
+
+        values = {"z": self.z, "nb": self.nb, "mb": self.mb, "punct": self.punct, "shorten": self.shorten}
+        for field, value in values.items():
+            if not 0 <= value <= _FIELD_LIMITS[field]:
+                raise ValueError(f"{field} = {value} does not fit its register field")
+        if len(self.k0) != 4 or not all(0 <= value <= _FIELD_LIMITS["k0"] for value in self.k0):
+            raise ValueError("k0 needs four offsets that fit their register fields")
+        for entry in self.entries:
+            if len(entry) != 4 or not all(0 <= f <= top for f, top in zip(entry, _ENTRY_LIMITS)):
+                raise ValueError(f"entry {entry} does not fit the CODE_ENTRY fields")
+        if len(self.entries) != min(2 * self.nb, TABLE_ENTRIES):
+            raise ValueError("the code table holds exactly 2 * nb entries")
+
+        self._derived = None
+
+    # sizes
+    @property
+    def n(self):
+        return self.nb * self.z
+
+    @property
+    def k(self):
+        return (self.nb - self.mb) * self.z
+
+    @property
+    def buf_len(self):
+        return 6 * (self.n - self.punct - self.shorten)
+
+    @property
+    def info_symbols(self):
+        return self.k - self.shorten
+
+    def shortened_mask(self):
+        mask = np.zeros(self.n, dtype=bool)
+        mask[self.k - self.shorten : self.k] = True
+        return mask
+
+    def punctured_mask(self):
+        mask = np.zeros(self.n, dtype=bool)
+        mask[: self.punct] = True
+        return mask
+
+    def info_index(self):
+        return np.flatnonzero(~self.shortened_mask()[: self.k])
+
+    # commit checks
+    def check(self):
+        z, nb, mb = self.z, self.nb, self.mb
+        if (
+            z not in CIRCULANTS
+            or mb < 2
+            or mb >= nb
+            or nb > MAX_NB
+            or mb > MAX_MB
+            or nb * z > MAX_N
+            or 3 * (nb - mb) < nb
+            or 6 * (nb - mb) > 5 * nb
+        ):
+            return DIMENSIONS
+
+        keys = [(row, col) for row, col, _, _ in self.entries]
+        if any(a > b for a, b in zip(keys, keys[1:])):
+            return ORDER
+        if any(row >= mb or col >= nb for row, col in keys):
+            return ORDER
+
+        if len(set(keys)) != len(keys):
+            return SAME_ROW
+
+        column_weight = np.bincount([col for _, col in keys], minlength=nb)
+        if np.any(column_weight != 2):
+            return COLUMN_WEIGHT
+
+        row_weight = np.bincount([row for row, _ in keys], minlength=mb)
+        if np.any(row_weight < MIN_ROW_WEIGHT) or np.any(row_weight > MAX_ROW_WEIGHT):
+            return ROW_WEIGHT
+
+        if any(coef == 0 or shift >= z for _, _, shift, coef in self.entries):
+            return ENTRY
+
+        if self._parity() is None:
+            return PARITY
+
+        if self.closing == 0:
+            return SINGULAR
+
+        if self.punct + self.shorten >= self.k or any(value >= self.buf_len for value in self.k0):
+            return RATE_MATCH
+
+        return ACCEPTED
+
+    def _parity(self):
+        """a_j and b_j of the parity part, or None when it is not dual-diagonal with wrap."""
+        mb, first = self.mb, self.nb - self.mb
+        coef = {}
+        for row, col, shift, value in self.entries:
+            if col >= first:
+                if shift != 0:
+                    return None
+                coef[(row, col - first)] = value
+        a, b = [], []
+        for j in range(mb):
+            rows = sorted(row for row, col in coef if col == j)
+            expected = sorted({j, (j + 1) % mb})
+            if rows != expected:
+                return None
+        for j in range(mb):
+            a.append(coef[(j, j)])
+            b.append(coef[(j, (j - 1) % mb)])
+        return a, b
+
+    @property
+    def weights(self):
+        parity = self._parity()
+        if parity is None:
+            return None
+        a, b = parity
+        w = [1]
+        for j in range(self.mb - 1):
+            w.append(int(gf.div(gf.mul(w[j], a[j]), b[j + 1])))
+        return w
+
+    @property
+    def closing(self):
+        parity = self._parity()
+        if parity is None:
+            return None
+        a, b = parity
+        return int(gf.mul(self.weights[-1], a[-1]) ^ b[0])
+
+    # expanded structure
+    def _derive(self):
+        if self._derived is not None:
+            return self._derived
+        z = self.z
+        entry = np.array(self.entries, dtype=np.int64)
+        rows, cols, shifts, coefs = entry.T
+        position = np.arange(z)
+
+        # half 0 (A) holds the edge in the lower-numbered block row of the column
+        half = np.zeros(len(entry), dtype=np.int64)
+        for col in range(self.nb):
+            index = np.flatnonzero(cols == col)
+            upper = index[np.argmax(rows[index])]
+            half[upper] = 1
+
+        layers = []
+        for row in range(self.mb):
+            index = np.flatnonzero(rows == row)
+            vn_offset = (position[:, None] + shifts[index][None, :]) % z
+            vn = cols[index][None, :] * z + vn_offset
+            slot = (cols[index][None, :] * 2 + half[index][None, :]) * z + vn_offset
+            other = (cols[index][None, :] * 2 + 1 - half[index][None, :]) * z + vn_offset
+            other_row = np.array(
+                [rows[(cols == cols[e]) & (np.arange(len(entry)) != e)][0] for e in index]
+            )
+            layers.append(
+                {
+                    "entries": index,
+                    "vn": vn,
+                    "slot": slot,
+                    "other_slot": other,
+                    "other_row": other_row,
+                    "coef": coefs[index],
+                }
+            )
+        self._derived = layers
+        return layers
+
+    def layers(self):
+        return self._derive()
+
+    def H(self):
+        h = np.zeros((self.mb * self.z, self.n), dtype=np.int64)
+        position = np.arange(self.z)
+        for row, col, shift, coef in self.entries:
+            h[row * self.z + position, col * self.z + (position + shift) % self.z] = coef
+        return h
+
+    def syndrome(self, words):
+        words = np.asarray(words)
+        checks = []
+        for layer in self._derive():
+            products = gf.MUL[layer["coef"][None, None, :], words[..., layer["vn"]]]
+            checks.append(np.bitwise_xor.reduce(products, axis=-1))
+        return np.concatenate(checks, axis=-1)
+
+    def syndrome_weight(self, words):
+        return np.count_nonzero(self.syndrome(words), axis=-1)
+
+    # files
+    def to_dict(self):
+        return {
+            "name": self.name,
+            "z": self.z,
+            "nb": self.nb,
+            "mb": self.mb,
+            "punct": self.punct,
+            "shorten": self.shorten,
+            "k0": list(self.k0),
+            "entries": [list(entry) for entry in self.entries],
+        }
+
+    @classmethod
+    def from_dict(cls, data):
+        return cls(
+            data["z"],
+            data["nb"],
+            data["mb"],
+            data["entries"],
+            punct=data.get("punct", 0),
+            shorten=data.get("shorten", 0),
+            k0=data.get("k0", (0, 0, 0, 0)),
+            name=data.get("name"),
+        )
+
+    def __repr__(self):
+        return f"Code({self.name or ''} Z={self.z} nb={self.nb} mb={self.mb} P={self.punct} S={self.shorten})"
+
+
+def load(name, directory=None):
+    path = Path(directory or CODE_DIR) / f"{name}.json"
+    with open(path) as handle:
+        data = json.load(handle)
+    data.setdefault("name", name)
+    return Code.from_dict(data)
+
+
+def expected_reason(name, directory=None):
+    path = Path(directory or CODE_DIR) / f"{name}.json"
+    with open(path) as handle:
+        return json.load(handle).get("refuse", ACCEPTED)
+
+
+def names(directory=None):
+    return sorted(path.stem for path in Path(directory or CODE_DIR).glob("*.json"))

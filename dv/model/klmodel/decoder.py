@@ -1,0 +1,158 @@
+"""Layered fixed-point EMS decoder, bit-exact to the RTL, vectorized over frames."""
+
+import numpy as np
+
+from . import ems, gf
+
+N_M = ems.N_M
+MAX_ITER = 30
+
+
+def decode(code, llr, iter_limit, offset, trace=False):
+    """Decode soft LLRs (frames, N, 6); returns decisions (frames, N), iterations and syndrome weights.
+
+    With trace set, a fourth result holds for every frame a list of its
+    iterations, each a dict with the iteration's decisions and syndrome weight
+    and, per layer in processing order, the row, the VN of every edge as
+    (Z, dc), the uniform flag of every entry's other edge, the
+    variable-to-check messages before the multiplication ("v2c") and the
+    messages written back after the division ("c2v"), each as (sym, cost,
+    found) with row position and entry as the leading axes.
+    """
+    llr = np.asarray(llr)
+    if llr.ndim == 2:
+        llr = llr[None]
+    frames, n = llr.shape[:2]
+    if n != code.n or llr.shape[2] != gf.BITS:
+        raise ValueError(f"llr must have shape (frames, {code.n}, 6)")
+    if llr.dtype.kind not in "iu" or np.any(np.abs(llr) > 127):
+        raise ValueError("soft LLRs are integers in -127..127")
+    if not 1 <= iter_limit <= MAX_ITER:
+        raise ValueError("the iteration limit is 1 to 30")
+
+    layers = code.layers()
+    shorten = code.shortened_mask()
+    slots = 2 * code.n
+    vn_all = np.arange(code.n)
+    slot_a = (vn_all // code.z) * 2 * code.z + vn_all % code.z
+    slot_b = slot_a + code.z
+    row_a = _lower_rows(code)
+    row_b = _upper_rows(code)
+
+    icost = ems.intrinsic(llr).astype(np.int64)
+    r_sym = np.zeros((frames, slots, N_M), dtype=np.int64)
+    r_cost = np.zeros((frames, slots, N_M), dtype=np.int64)
+    r_found = np.full((frames, slots), N_M, dtype=np.int64)
+    processed = np.zeros(code.mb, dtype=bool)
+    alive = np.arange(frames)
+
+    decisions = np.zeros((frames, code.n), dtype=np.int64)
+    iterations = np.zeros(frames, dtype=np.int64)
+    weight = np.zeros(frames, dtype=np.int64)
+    log = [[] for _ in range(frames)] if trace else None
+
+    for iteration in range(1, iter_limit + 1):
+        written = []
+        for row, layer in enumerate(layers):
+            vn = layer["vn"]
+            other = layer["other_slot"]
+            uniform = ~processed[layer["other_row"]]
+
+            v_sym, v_cost, v_found = ems.vn_message(
+                icost[:, vn],
+                r_sym[:, other],
+                r_cost[:, other],
+                r_found[:, other],
+                np.broadcast_to(uniform, vn.shape),
+                shorten[vn],
+                offset,
+            )
+            p_sym = gf.MUL[v_sym, layer["coef"][:, None]]
+            c_sym, c_cost, c_found = ems.check_node(p_sym, v_cost, offset)
+            c_sym = gf.DIV[c_sym, layer["coef"][:, None]]
+
+            slot = layer["slot"]
+            r_sym[:, slot] = c_sym
+            r_cost[:, slot] = c_cost
+            r_found[:, slot] = c_found
+            processed[row] = True
+            if trace:
+                written.append(
+                    {
+                        "row": row,
+                        "vn": vn,
+                        "uniform": uniform,
+                        "v2c": (v_sym, v_cost, v_found),
+                        "c2v": (c_sym, c_cost, c_found),
+                    }
+                )
+
+        a_uniform = ~processed[row_a]
+        b_uniform = ~processed[row_b]
+        decided = ems.decision(
+            icost,
+            r_sym[:, slot_a],
+            r_cost[:, slot_a],
+            r_found[:, slot_a],
+            a_uniform,
+            r_sym[:, slot_b],
+            r_cost[:, slot_b],
+            r_found[:, slot_b],
+            b_uniform,
+            shorten,
+            offset,
+        )
+        syndrome_weight = code.syndrome_weight(decided)
+
+        if trace:
+            for index, frame in enumerate(alive):
+                log[frame].append(
+                    {
+                        "iteration": iteration,
+                        "layers": [
+                            {
+                                "row": entry["row"],
+                                "vn": entry["vn"],
+                                "uniform": entry["uniform"],
+                                "v2c": tuple(part[index] for part in entry["v2c"]),
+                                "c2v": tuple(part[index] for part in entry["c2v"]),
+                            }
+                            for entry in written
+                        ],
+                        "decisions": decided[index].copy(),
+                        "weight": int(syndrome_weight[index]),
+                    }
+                )
+
+        done = (syndrome_weight == 0) | (iteration == iter_limit)
+        finished = alive[done]
+        decisions[finished] = decided[done]
+        iterations[finished] = iteration
+        weight[finished] = syndrome_weight[done]
+
+        keep = ~done
+        alive = alive[keep]
+        if alive.size == 0:
+            break
+        icost = icost[keep]
+        r_sym = r_sym[keep]
+        r_cost = r_cost[keep]
+        r_found = r_found[keep]
+
+    if trace:
+        return decisions, iterations, weight, log
+    return decisions, iterations, weight
+
+
+def _lower_rows(code):
+    rows = np.zeros(code.n, dtype=np.int64)
+    for col in range(code.nb):
+        rows[col * code.z : (col + 1) * code.z] = min(r for r, c, _, _ in code.entries if c == col)
+    return rows
+
+
+def _upper_rows(code):
+    rows = np.zeros(code.n, dtype=np.int64)
+    for col in range(code.nb):
+        rows[col * code.z : (col + 1) * code.z] = max(r for r, c, _, _ in code.entries if c == col)
+    return rows

@@ -1,0 +1,174 @@
+# Layered fixed-point decoder: schedule, convergence, syndromes and trace
+import numpy as np
+import pytest
+
+from klmodel import channel, code as codes, decoder, ems, gf, galois_ref
+
+GOOD = ["n192_r12", "n384_r13", "n384_r56", "n288_r23"]
+
+
+def noise_free(this, words):
+    soft = np.where(channel.symbol_bits(words) == 1, -32, 31)
+    return channel.plain_soft(this, soft)
+
+
+def noisy_frames(this, frames, ebn0, seed):
+    rng = np.random.default_rng(seed)
+    words = galois_ref.random_codewords(this, frames, rng)
+    llr = channel.transmit(words, ebn0, channel.rate(this), rng)
+    return words, channel.plain_soft(this, channel.quantize(llr))
+
+
+def decode_by_edges(this, llr, iter_limit, offset):
+    """One frame, edge by edge from the expanded H, as the schedule is written."""
+    h = this.H()
+    z = this.z
+    icost = ems.intrinsic(llr)
+    shortened = this.shortened_mask()
+    checks_of_vn = {v: np.flatnonzero(h[:, v]).tolist() for v in range(this.n)}
+    stored = {}
+    blank = (np.arange(16), np.zeros(16, dtype=int), 16)
+
+    for iteration in range(1, iter_limit + 1):
+        for layer in range(this.mb):
+            checks = range(layer * z, (layer + 1) * z)
+            # a row's entries are in column order, which is VN order within the row
+            edges = [(check, v) for check in checks for v in np.flatnonzero(h[check])]
+            others = []
+            for check, v in edges:
+                other_check = [c for c in checks_of_vn[v] if c != check][0]
+                others.append(stored.get((other_check, v)))
+            uniform = np.array([other is None for other in others])
+            other_sym = np.array([(blank if o is None else o)[0] for o in others])
+            other_cost = np.array([(blank if o is None else o)[1] for o in others])
+            other_found = np.array([(blank if o is None else o)[2] for o in others])
+            vns = np.array([v for _, v in edges])
+            coefs = np.array([h[check, v] for check, v in edges])
+            sym, cost, _ = ems.vn_message(icost[vns], other_sym, other_cost, other_found, uniform, shortened[vns], offset)
+            dc = len(edges) // z
+            out = ems.check_node(gf.mul(sym, coefs[:, None]).reshape(z, dc, 16), cost.reshape(z, dc, 16), offset)
+            out_sym = gf.div(out[0].reshape(-1, 16), coefs[:, None])
+            out_cost = out[1].reshape(-1, 16)
+            out_found = out[2].reshape(-1)
+            for index, edge in enumerate(edges):
+                stored[edge] = (out_sym[index], out_cost[index], out_found[index])
+        decisions = np.zeros(this.n, dtype=int)
+        for v in range(this.n):
+            a = stored[(checks_of_vn[v][0], v)]
+            b = stored[(checks_of_vn[v][1], v)]
+            decisions[v] = ems.decision(icost[v], *a, False, *b, False, shortened[v], offset)
+        weight = int(np.count_nonzero(this.syndrome(decisions)))
+        if weight == 0 or iteration == iter_limit:
+            return decisions, iteration, weight
+
+
+@pytest.mark.parametrize("name", GOOD)
+def test_noise_free_frames_decode_in_one_iteration(name):
+    this = codes.load(name)
+    words = galois_ref.random_codewords(this, 6, np.random.default_rng(21))
+    for offset in (1, 3, 12):
+        decisions, iterations, weight = decoder.decode(this, noise_free(this, words), 10, offset)
+        assert np.all(iterations == 1)
+        assert np.all(weight == 0)
+        assert np.array_equal(decisions, words)
+
+
+@pytest.mark.parametrize(
+    "name, ebn0, frames",
+    [
+        ("n192_r12", 2.0, 2),
+        pytest.param("n384_r56", 3.5, 3, marks=pytest.mark.slow),
+        pytest.param("n384_r13", 2.0, 3, marks=pytest.mark.slow),
+        pytest.param("n288_r23", 2.4, 3, marks=pytest.mark.slow),
+    ],
+)
+def test_batch_matches_edge_by_edge_schedule(name, ebn0, frames):
+    this = codes.load(name)
+    words, soft = noisy_frames(this, frames, ebn0, 31)
+    decisions, iterations, weight = decoder.decode(this, soft, 4, 3)
+    for frame in range(frames):
+        expected = decode_by_edges(this, soft[frame], 4, 3)
+        assert np.array_equal(decisions[frame], expected[0])
+        assert iterations[frame] == expected[1]
+        assert weight[frame] == expected[2]
+
+
+@pytest.mark.parametrize("name", GOOD)
+def test_syndrome_weight_and_early_stop(name):
+    this = codes.load(name)
+    ebn0 = {"n192_r12": 2.0, "n384_r13": 2.5, "n384_r56": 3.8, "n288_r23": 2.6}[name]
+    words, soft = noisy_frames(this, 24, ebn0, 41)
+    limit = 6
+    decisions, iterations, weight = decoder.decode(this, soft, limit, 3)
+    assert np.array_equal(weight, galois_ref.syndrome_weight(this, decisions))
+    assert np.all((iterations >= 1) & (iterations <= limit))
+    assert np.all((weight == 0) | (iterations == limit))
+    assert np.all(decisions[:, this.shortened_mask()] == 0)
+    # frames decoded alone agree with the batch, whatever their iteration counts
+    assert len(set(iterations.tolist())) > 1
+    for frame in range(0, 24, 8):
+        alone = decoder.decode(this, soft[frame : frame + 1], limit, 3)
+        assert np.array_equal(alone[0][0], decisions[frame])
+        assert alone[1][0] == iterations[frame] and alone[2][0] == weight[frame]
+
+
+def test_shortened_symbols_are_pinned():
+    this = codes.load("n288_r23")
+    words = galois_ref.random_codewords(this, 2, np.random.default_rng(51))
+    soft = noise_free(this, words)
+    soft[:, this.shortened_mask()] = -32
+    decisions, iterations, weight = decoder.decode(this, soft, 5, 3)
+    assert np.array_equal(decisions, words)
+    assert np.all(iterations == 1)
+
+
+def test_first_iteration_uses_uniform_messages():
+    this = codes.load("n192_r12")
+    words, soft = noisy_frames(this, 2, 1.5, 61)
+    offset = 40
+    _, _, _, trace = decoder.decode(this, soft, 2, offset, trace=True)
+    first = trace[0][0]["layers"]
+    icost = ems.intrinsic(soft[0])
+    # layer 0 sees every other edge unprocessed, so its messages come from the intrinsic costs alone
+    assert np.all(first[0]["uniform"])
+    vn = first[0]["vn"]
+    sym, cost, _ = ems.vn_message(icost[vn], np.zeros(vn.shape + (16,), int), np.zeros(vn.shape + (16,), int),
+                                  np.full(vn.shape, 16), True, False, offset)
+    assert np.array_equal(first[0]["v2c"][0], sym)
+    assert np.array_equal(first[0]["v2c"][1], cost)
+    assert np.array_equal(sym[..., 0], np.argmin(icost[vn], axis=-1))
+    # in layer 1 only the edges whose other edge is in row 0 see a real message
+    cols = [c for r, c, _, _ in this.entries if r == 1]
+    other_rows = [[r for r, c, _, _ in this.entries if c == col and r != 1][0] for col in cols]
+    assert first[1]["uniform"].tolist() == [row != 0 for row in other_rows]
+    assert not np.any(trace[0][1]["layers"][0]["uniform"])
+
+
+def test_trace_matches_result():
+    this = codes.load("n384_r13")
+    words, soft = noisy_frames(this, 3, 1.0, 71)
+    decisions, iterations, weight, trace = decoder.decode(this, soft, 5, 3, trace=True)
+    for frame in range(3):
+        assert len(trace[frame]) == iterations[frame]
+        last = trace[frame][-1]
+        assert np.array_equal(last["decisions"], decisions[frame])
+        assert last["weight"] == weight[frame]
+        for layer in last["layers"]:
+            sym, cost, found = layer["c2v"]
+            for z_row in range(0, this.z, 13):
+                for k in range(sym.shape[1]):
+                    assert len(set(sym[z_row, k].tolist())) == 16
+                    assert cost[z_row, k, 0] == 0 and np.all(np.diff(cost[z_row, k]) >= 0)
+                    assert 1 <= found[z_row, k] <= 16
+
+
+def test_limits_are_checked():
+    this = codes.load("n192_r12")
+    with pytest.raises(ValueError):
+        decoder.decode(this, np.zeros((1, this.n, 6), int), 0, 3)
+    with pytest.raises(ValueError):
+        decoder.decode(this, np.zeros((1, this.n, 6), int), 31, 3)
+    with pytest.raises(ValueError):
+        decoder.decode(this, np.full((1, this.n, 6), 128), 5, 3)
+    with pytest.raises(ValueError):
+        decoder.decode(this, np.full((1, this.n, 6), 1.5), 5, 3)
