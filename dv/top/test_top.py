@@ -1,0 +1,107 @@
+"""Top-level tests of klatovy_ldpc, run on the simulator (or Verilator with KL_SIM=verilator)."""
+
+import os
+from pathlib import Path
+
+import pytest
+
+import kl_sim
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parent.parent
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "top"
+TOPLEVEL = "klatovy_ldpc"
+SOURCES = ["rtl/klatovy_ldpc.f"]
+
+
+# cocotb rewrites asserts in every imported module by default, which breaks galois's compiled code
+REWRITE = {"COCOTB_REWRITE_ASSERTION_FILES": "top_tests.py env.py sequences.py axi_checker.py"}
+
+
+def run(testcase, seed=1, timeout_s=1200, extra_env=None):
+    return kl_sim.run_cocotb(
+        TOPLEVEL, SOURCES, "top_tests", HERE, BUILD / testcase, seed=seed,
+        testcase=testcase, timeout_s=timeout_s, extra_env={**REWRITE, **(extra_env or {})},
+    )
+
+
+pytestmark = pytest.mark.top
+
+
+def test_registers():
+    run("RegisterTest")
+
+
+def test_decode_sweep():
+    run("DecodeSweepTest")
+
+
+def test_encode():
+    run("EncodeTest")
+
+
+@pytest.mark.slow
+def test_punctured_and_shortened():
+    run("PunctureShortenTest")
+
+
+@pytest.mark.slow
+def test_row_weight_12_then_3():
+    run("RowWeightTest")
+
+
+def test_harq_same_slot():
+    run("HarqTest")
+
+
+@pytest.mark.slow
+def test_read_errors():
+    run("ReadErrorTest")
+
+
+@pytest.mark.slow
+def test_abort():
+    run("AbortTest")
+
+
+def test_completion_after_write_response():
+    run("CompletionOrderTest")
+
+
+@pytest.mark.slow
+def test_descriptor_read_error():
+    run("DescriptorErrorTest")
+
+
+@pytest.mark.slow
+def test_flush():
+    run("FlushTest")
+
+
+@pytest.mark.slow
+def test_completion_ring_full():
+    run("CompletionRingTest")
+
+
+@pytest.mark.slow
+def test_bad_descriptors():
+    run("BadDescriptorTest")
+
+
+def test_reset_in_traffic():
+    run("ResetTest")
+
+
+@pytest.mark.slow
+def test_throughput():
+    figure = BUILD / "ThroughputTest" / "throughput.txt"
+    try:
+        run("ThroughputTest", timeout_s=3600, extra_env={"KL_THROUGHPUT_FILE": str(figure)})
+    finally:
+        if figure.is_file():
+            print(f"cycles per frame at 6 iterations: {figure.read_text().strip()}")
+
+
+@pytest.mark.slow
+def test_acceptance_200_frames():
+    run("AcceptanceTest", timeout_s=7200)
