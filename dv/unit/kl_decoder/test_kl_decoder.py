@@ -10,7 +10,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 import kl_sim
-from klmodel import channel, code as codes_lib, decoder, encoder, gf
+from klmodel import channel, code as codes_lib, decoder, encoder
 
 CLK_NS = 10
 LANES = 16
