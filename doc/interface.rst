@@ -118,7 +118,10 @@ Offset     Name             Type  Reset                    Fields
 0x294      CPL_CTRL         RW    0                        [0] ENABLE
 =========  ===============  ====  =======================  ===================================================
 
-The reset value of CNP_OFFSET is the offset chosen by the accuracy study, 12.
+The reset value of CNP_OFFSET is 3, the offset that the accuracy study
+(``make accuracy``) found best for LLRs quantized at 2 steps per natural-log
+unit, so that the 6-bit input clips at 15.5. The best offset scales with the
+input scale, so software that quantizes differently should choose its own.
 DEF_ITER ignores a write outside 1 to 30. The rings are numbered 0 to 3, and
 ring 0 has the highest priority.
 

@@ -18,6 +18,9 @@ def pytest_configure(config):
     config.addinivalue_line("markers", "slow: long test, left out of make test")
     config.addinivalue_line("markers", "unit: unit-level testbench")
     config.addinivalue_line("markers", "top: top-level testbench")
+    config.addinivalue_line(
+        "markers", "verilator: the Verilator run of a testbench, part of make coverage rather than make test"
+    )
 
 
 def pytest_pycollect_makeitem(collector, name, obj):
@@ -29,6 +32,8 @@ def pytest_pycollect_makeitem(collector, name, obj):
 
 def pytest_collection_modifyitems(config, items):
     for item in items:
+        if item.name.endswith("_verilator"):
+            item.add_marker(pytest.mark.verilator)
         marker = item.get_closest_marker("known_issue")
         if marker is None:
             continue

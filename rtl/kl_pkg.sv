@@ -122,7 +122,7 @@ package kl_pkg;
   localparam int unsigned PASS_TAG_BITS = 4;
 
   // Register reset values
-  localparam int unsigned CNP_OFFSET_DEFAULT = 12;
+  localparam int unsigned CNP_OFFSET_DEFAULT = 3;
   localparam int unsigned DEF_ITER_DEFAULT = 10;
 
   // Fixed latencies of the decoder datapath, in cycles from the first input beat to the first output beat

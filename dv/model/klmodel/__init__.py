@@ -1,3 +1,5 @@
 """Bit-exact model of Klatovy-LDPC."""
 
-from . import channel, code, decoder, ems, fft_spa, gf  # noqa: F401
+from . import channel, code, decoder, ems, fft_spa, gf
+
+__all__ = ["channel", "code", "decoder", "ems", "fft_spa", "gf"]

@@ -1,5 +1,4 @@
 # Test codes, commit checks, H and syndromes against galois
-import galois
 import numpy as np
 import pytest
 

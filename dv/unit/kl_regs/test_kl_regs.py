@@ -318,7 +318,7 @@ async def w1c_against_hardware_set(dut):
 @cocotb.test(timeout_time=3_000 * CLK_NS, timeout_unit="ns")
 async def read_and_write_in_one_cycle(dut):
     lite = await start(dut, clear=False)
-    for addr, old, new in ((job.CNP_OFFSET, 12, 0x55), (job.RING_HEAD, 0, 0x123), (job.CODE_DIM, 0, 0x30620)):
+    for addr, old, new in ((job.CNP_OFFSET, 3, 0x55), (job.RING_HEAD, 0, 0x123), (job.CODE_DIM, 0, 0x30620)):
         await FallingEdge(dut.clk)
         dut.s_axil_awaddr.value = addr
         dut.s_axil_wdata.value = new
