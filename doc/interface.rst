@@ -145,7 +145,9 @@ CPL_BASE. The block writes each record at CPL_HEAD and advances CPL_HEAD only
 after the record's write response, so a record below CPL_HEAD is always in
 memory. The ring is full when CPL_HEAD + 1 equals CPL_TAIL modulo its size,
 and while it is full or disabled completions wait and the pipeline stalls
-behind them. Nothing is dropped. Each record carries a phase bit, which is 1
+behind them. Nothing is dropped. A write to CPL_SIZE sets CPL_HEAD and CPL_TAIL to 0, so software writes
+CPL_BASE and CPL_SIZE only while the completion ring is disabled and no job
+is in the block. Each record carries a phase bit, which is 1
 on the first lap of the ring after reset or a write to CPL_SIZE and toggles on
 every wrap, so software can also poll memory.
 

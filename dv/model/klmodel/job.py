@@ -345,6 +345,7 @@ class Registers:
         CODE_SEL: 0xF,
         CPL_BASE_LO: 0xFFFF_FFF0,
         CPL_BASE_HI: 0xFFFF_FFFF,
+        CPL_SIZE: 0xF,
         CPL_TAIL: 0x7FFF,
         CPL_CTRL: 0x1,
     }
@@ -409,6 +410,9 @@ class Registers:
                 self.values[DEF_ITER] = value
         elif address in self.MASKS:
             self.values[address] = self.merge(self.values[address], data, strobe, self.MASKS[address])
+            if address == CPL_SIZE:
+                self.values[CPL_HEAD] = 0
+                self.values[CPL_TAIL] = 0
         elif address in self.CODE_MASKS:
             if not self.table.valid[select]:
                 values, index = self._code_field(address, select)

@@ -720,7 +720,6 @@ def test_kl_regs():
 
 
 @pytest.mark.unit
-@pytest.mark.known_issue("the register model ignores CPL_SIZE writes, which the specification makes RW")
 def test_kl_regs_cpl_size():
     run(testcase="cpl_size_access", name="cpl_size")
 
