@@ -406,11 +406,21 @@ Check-node processor
 ~~~~~~~~~~~~~~~~~~~~
 
 Each CNP has three ECN units, one for the forward chain, one for the backward
-chain and one for the merges, and a row store for three rows. An ECN unit
-works from its own two operand registers, loaded by whole-message reads from
-the row store, so the store never sits inside the bubble loop. One ECN
-operation takes ``ecn_cycles = N_OP + 3 = 19`` cycles from its operands to its
-result.
+chain and one for the merges. An ECN unit works from its own two operand
+registers, loaded by whole-message reads, so no RAM sits inside the bubble
+loop. One ECN operation takes ``ecn_cycles = N_OP + 3 = 19`` cycles from its
+operands to its result: one load cycle, 16 candidate cycles and two cycles
+that place the fillers.
+
+The row store of each lane is split by reader. The backward RAM keeps the
+inputs ``m_1`` to ``m_(dc-2)`` for the backward chain, and the merge RAM keeps
+the forward results ``f_0`` to ``f_(dc-3)`` for the merges. Each is 30 words of
+224 bits, enough for three rows in flight, and sits behind the 1R1W wrapper.
+A two-entry FIFO feeds the forward unit straight from the input, a register
+holds ``m_(dc-1)``, and a two-entry buffer holds finished outputs until their
+slot. Each ECN loads its operands one cycle before its scheduled start, and
+the last input beat is taken straight from the port, so a result can leave in
+the cycle the schedule says it is ready.
 
 The pop and replace loop is the critical path of the block. Each bubble keeps
 the cost of its current candidate and of the one after it, computed a cycle
