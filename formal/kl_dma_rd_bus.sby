@@ -1,0 +1,25 @@
+# Unbounded proof of the read channel rules of kl_dma_rd at 20-bit addresses
+[options]
+mode prove
+timeout 300
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL --top kl_dma_rd_formal kl_pkg.sv kl_ram_pkg.sv kl_ram_1r1w.sv kl_dma_fifo.sv kl_dma_rd.sv kl_dma_rd_props.sv kl_dma_rd_formal.sv
+prep -top kl_dma_rd_formal
+cutpoint w:u_dut.aligned
+opt_clean
+select -set proved c:u_dut.u_props.rd_burst_shape c:u_dut.u_props.rd_ar_stable c:u_dut.u_props.rd_rready %u %u
+select -assert-count 3 @proved
+chformal -assert -remove @proved %n
+
+[files]
+rtl/kl_pkg.sv
+rtl/kl_ram_pkg.sv
+rtl/kl_ram_1r1w.sv
+rtl/kl_dma_fifo.sv
+rtl/kl_dma_rd.sv
+formal/kl_dma_rd_props.sv
+formal/kl_dma_rd_formal.sv

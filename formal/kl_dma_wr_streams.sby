@@ -1,0 +1,27 @@
+# Bounded proof, 10 cycles from reset, of the write bursts, W beats and responses of kl_dma_wr
+[options]
+mode bmc
+depth 10
+timeout 300
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D FORMAL --top kl_dma_wr_formal kl_pkg.sv kl_ram_pkg.sv kl_ram_1r1w.sv kl_dma_fifo.sv kl_dma_wr_port.sv kl_dma_wr.sv kl_dma_wr_props.sv kl_dma_wr_formal.sv
+prep -top kl_dma_wr_formal
+cutpoint w:u_dut.*u_port.aligned
+opt_clean
+select -set proved c:u_dut.u_props.wr_burst_shape c:u_dut.u_props.wr_w_stable c:u_dut.u_props.wr_w_burst c:u_dut.u_props.wr_outstanding c:u_dut.u_props.wr_w_len c:u_dut.u_props.wr_aw_order c:u_dut.u_props.wr_capacity c:u_dut.u_props.g_rsp_check* %u %u %u %u %u %u %u
+select -assert-count 10 @proved
+chformal -assert -remove @proved %n
+
+[files]
+rtl/kl_pkg.sv
+rtl/kl_ram_pkg.sv
+rtl/kl_ram_1r1w.sv
+rtl/kl_dma_fifo.sv
+rtl/kl_dma_wr_port.sv
+rtl/kl_dma_wr.sv
+formal/kl_dma_wr_props.sv
+formal/kl_dma_wr_formal.sv

@@ -1,0 +1,22 @@
+# Bounded proof, 8 cycles from reset, of slot ownership and completion records of kl_jobq, with the descriptor fetch cut off
+[options]
+mode bmc
+depth 8
+timeout 300
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D FORMAL --top kl_jobq_formal kl_pkg.sv kl_jobq_fetch.sv kl_jobq_cpl.sv kl_jobq.sv kl_jobq_props.sv kl_jobq_formal.sv
+prep -top kl_jobq_formal
+cutpoint w:u_dut.alloc_valid w:u_dut.alloc_job w:u_dut.alloc_ring w:u_dut.arrive_valid w:u_dut.arrive_job w:u_dut.arrive_good w:u_dut.arrive_drop w:u_dut.arrive_status w:u_dut.arrive_ring w:u_dut.arrive_index w:u_dut.arrive_desc
+opt_clean
+
+[files]
+rtl/kl_pkg.sv
+rtl/kl_jobq_fetch.sv
+rtl/kl_jobq_cpl.sv
+rtl/kl_jobq.sv
+formal/kl_jobq_props.sv
+formal/kl_jobq_formal.sv
