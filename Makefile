@@ -17,10 +17,10 @@ TESTS ?= dv
 VERILATOR_LINT := verilator --lint-only -Wall lint/verilator.vlt --top-module $(TOP)
 SLANG_LINT := slang --top $(TOP) --quiet
 
-.PHONY: help lint test elab coverage formal mutants synth pnr accuracy ci versions
+.PHONY: help lint test test-slow elab coverage formal mutants synth pnr pnr-equiv accuracy ci versions
 
 help:
-	@echo "make lint | test | elab | ci | coverage | formal | mutants | synth | synth-ecn | equiv-ecn | pnr | accuracy | versions"
+	@echo "make lint | test | test-slow | elab | ci | coverage | formal | mutants | synth | synth-ecn | equiv-ecn | pnr | pnr-equiv | accuracy | versions"
 
 # Lint of the shipped build, with flops and with macro models
 lint:
@@ -30,21 +30,27 @@ lint:
 	$(SLANG_LINT) -DKL_ASAP7_MACROS -f $(TOP_FILES) -f $(MACRO_MODELS)
 	@echo "lint: clean"
 
+# Testbenches run in parallel, one per core
+PYTEST_JOBS ?= auto
 test:
-	$(PYTEST) -m "not slow" $(TESTS)
+	$(PYTEST) -n $(PYTEST_JOBS) -m "not slow and not verilator" $(TESTS)
+
+# The long tests: the 200-frame acceptance run, the throughput run and the rest of the top level
+test-slow:
+	$(PYTEST) -n $(PYTEST_JOBS) -m "slow and not verilator" $(TESTS)
 
 elab:
 	$(ELAB_CMD)
 	@echo "elab: no latches, loops, undriven or multiply driven nets"
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # Line coverage: every testbench again on Verilator, then one merged report
 coverage:
 	rm -rf $(BUILD)/coverage
 	mkdir -p $(BUILD)/coverage
 	touch $(BUILD)/coverage/start
-	KL_SIM=verilator $(PYTEST) -m "not slow" $(TESTS)
+	KL_SIM=verilator $(PYTEST) -n $(PYTEST_JOBS) -m "not slow and not verilator" $(TESTS)
 	files=$$(find $(BUILD) -name coverage.dat -newer $(BUILD)/coverage/start); \
 	if [ -z "$$files" ]; then echo "coverage: no coverage data was written"; exit 1; fi; \
 	verilator_coverage --write $(BUILD)/coverage/merged.dat $$files
@@ -59,10 +65,10 @@ formal:
 	  sby -f -d $(BUILD)/formal/$$name $$job; \
 	done
 
-MUTANTS_SCRIPT := dv/mutants/run_mutants.py
+MUTANTS_SCRIPT := dv/mutants/run.py
+# The rows of the units listed in dv/mutants/ci_units.txt; a survivor fails the target
 mutants:
-	@if [ ! -f $(MUTANTS_SCRIPT) ]; then echo "mutants: not written yet ($(MUTANTS_SCRIPT))"; exit 1; fi
-	python3 $(MUTANTS_SCRIPT) --out $(BUILD)/mutants
+	python3 $(MUTANTS_SCRIPT) --ci --out $(BUILD)/mutants
 
 # Synthesis at the slow corner; the whole top maps its large arrays onto macros
 synth: SYN_TOP := $(TOP)
@@ -76,8 +82,10 @@ synth:
 	$(SYNTH_CMD) 2>&1 | tee $(SYN_OUT)/synth.log
 
 # One unit alone, such as make synth-ecn: rtl/kl_ecn.f if there is one, else kl_pkg and rtl/kl_ecn.sv
+unit_sources = $(if $(wildcard rtl/kl_$(1).f),rtl/kl_$(1).f,rtl/kl_pkg.sv rtl/kl_$(1).sv)
+
 synth-%: SYN_TOP = kl_$*
-synth-%: SYN_SOURCES = $(if $(wildcard rtl/kl_$*.f),rtl/kl_$*.f,rtl/kl_pkg.sv rtl/kl_$*.sv)
+synth-%: SYN_SOURCES = $(call unit_sources,$*)
 synth-%: SYN_DEFINES := KL_ASAP7_MACROS
 synth-%: SYN_MACRO_LIBS = $(ASAP7_MACRO_LIBS)
 synth-%: SYN_OUT = $(BUILD)/synth/kl_$*
@@ -89,9 +97,9 @@ synth-%:
 
 # Equivalence of a unit's netlist to its RTL, such as make equiv-ecn after make synth-ecn
 equiv-%: SYN_TOP = kl_$*
-equiv-%: SYN_SOURCES = $(if $(wildcard rtl/kl_$*.f),rtl/kl_$*.f,rtl/kl_pkg.sv rtl/kl_$*.sv)
-equiv-%: SYN_DEFINES :=
-equiv-%: SYN_MACRO_LIBS :=
+equiv-%: SYN_SOURCES = $(call unit_sources,$*)
+equiv-%: SYN_DEFINES := KL_ASAP7_MACROS
+equiv-%: SYN_MACRO_LIBS = $(ASAP7_MACRO_LIBS)
 equiv-%: SYN_OUT = $(BUILD)/synth/kl_$*
 equiv-%:
 	mkdir -p $(SYN_OUT)
@@ -107,6 +115,21 @@ pnr:
 	$(MAKE) $(if $(PNR_UNIT),synth-$(PNR_UNIT),synth)
 	mkdir -p $(PNR_OUT)
 	$(PNR_CMD) 2>&1 | tee $(PNR_OUT)/flow.log
+
+# Equivalence of the routed netlist to its RTL, after make pnr with the same PNR_UNIT
+PNR_RESULTS = $(PNR_OUT)/results/asap7/$(PNR_TOP)/base
+pnr-equiv: SYN_TOP = $(PNR_TOP)
+pnr-equiv: SYN_SOURCES = $(if $(PNR_UNIT),$(call unit_sources,$(PNR_UNIT)),$(TOP_FILES))
+pnr-equiv: SYN_DEFINES := KL_ASAP7_MACROS
+pnr-equiv: SYN_MACRO_LIBS = $(ASAP7_MACRO_LIBS)
+pnr-equiv: SYN_OUT = $(BUILD)/pnr/$(PNR_TOP)/equiv
+pnr-equiv:
+	@if [ ! -f $(PNR_RESULTS)/6_final.v ]; then echo "$@: no routed netlist of $(PNR_TOP), run make pnr first"; exit 1; fi
+	rm -rf $(SYN_OUT)
+	mkdir -p $(SYN_OUT)
+	cp $(PNR_RESULTS)/6_final.v $(SYN_OUT)/$(PNR_TOP).v
+	cp -r $(BUILD)/synth/$(PNR_TOP)/stages $(SYN_OUT)/stages
+	$(EQUIV_CMD) 2>&1 | tee $(SYN_OUT)/equiv.log
 
 ACCURACY_ARGS ?=
 accuracy:

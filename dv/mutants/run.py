@@ -1,0 +1,334 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the RTL and run the test that must catch it."""
+
+import argparse
+import concurrent.futures
+import csv
+import io
+import json
+import os
+import shutil
+import signal
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[1]
+TABLE = HERE / "mutants.csv"
+CI_UNITS = HERE / "ci_units.txt"
+OUT = REPO / "build" / "mutants"
+MAX_WAIVED = 2
+ALLOWED_SURVIVORS = ("equivalent", "waived")
+
+
+def read_table(path):
+    lines = path.read_text().splitlines(True)
+    header = [line for line in lines if line.startswith("#")]
+    body = "".join(line for line in lines if not line.startswith("#"))
+    reader = csv.DictReader(io.StringIO(body))
+    return header, reader.fieldnames, list(reader)
+
+
+def write_table(path, header, columns, rows):
+    out = io.StringIO()
+    writer = csv.DictWriter(out, fieldnames=columns, lineterminator="\n")
+    writer.writeheader()
+    writer.writerows(rows)
+    path.write_text("".join(header) + out.getvalue())
+
+
+def ci_units():
+    if not CI_UNITS.is_file():
+        return set()
+    words = []
+    for line in CI_UNITS.read_text().splitlines():
+        words += line.split("#")[0].split()
+    return set(words)
+
+
+def locate(row, lines):
+    """Index of the row's line in lines and a note, or None when the line is gone."""
+    number = int(row["line"])
+    old = row["old"].strip()
+    if 0 < number <= len(lines) and lines[number - 1].strip() == old:
+        return number - 1, ""
+    matches = [index for index, line in enumerate(lines) if line.strip() == old]
+    if len(matches) == 1:
+        return matches[0], f"moved to line {matches[0] + 1}"
+    return None, "line gone" if not matches else "line gone (text is ambiguous)"
+
+
+def prepare(row, work, rtl_source):
+    """Copy the RTL to work/rtl and apply the row's change there."""
+    if work.exists():
+        shutil.rmtree(work)
+    rtl_copy = work / "rtl"
+    shutil.copytree(rtl_source, rtl_copy)
+    if row is None:
+        return rtl_copy, None, ""
+    target = rtl_copy / Path(row["file"]).relative_to("rtl")
+    if not target.is_file():
+        return rtl_copy, None, "line gone (file is gone)"
+    lines = target.read_text().splitlines(True)
+    index, note = locate(row, lines)
+    if index is None:
+        return rtl_copy, None, note
+    line = lines[index]
+    indent = line[: len(line) - len(line.lstrip())]
+    ending = "\n" if line.endswith("\n") else ""
+    lines[index] = indent + row["new"].strip() + ending
+    target.write_text("".join(lines))
+    (work / "mutant.diff").write_text(f"{row['file']}:{index + 1}\n- {line.strip()}\n+ {row['new'].strip()}\n")
+    return rtl_copy, target, note
+
+
+def junit_failures(path):
+    if not path.is_file():
+        return []
+    root = ET.parse(path).getroot()
+    failures = []
+    for case in root.iter("testcase"):
+        for problem in case.findall("failure") + case.findall("error"):
+            failures.append((problem.tag, problem.get("message") or ""))
+    return failures
+
+
+def stop_tree(pid):
+    """Kill a process and every process below it, by id.
+
+    The harness starts each simulator in a session of its own, so a process
+    group kill of the test would leave the simulator running.
+    """
+    children = {}
+    for entry in Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            fields = (entry / "stat").read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        children.setdefault(int(fields[1]), []).append(int(entry.name))
+    tree, pending = [], [pid]
+    while pending:
+        current = pending.pop()
+        tree.append(current)
+        pending += children.get(current, [])
+    for member in reversed(tree):
+        try:
+            os.kill(member, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+
+def run_test(test, rtl_copy, work, timeout_s):
+    """Run one pytest node against rtl_copy and return (outcome, detail)."""
+    report = work / "runs.json"
+    junit = work / "junit.xml"
+    env = dict(os.environ)
+    env.update({
+        "KL_MUTANT_RTL": str(rtl_copy),
+        "KL_MUTANT_BUILD": str(work / "build"),
+        "KL_MUTANT_REPORT": str(report),
+        "KL_BUILD": str(work / "build"),
+        "KL_BUILD_DIR": str(work / "build"),
+        "PYTHONPATH": os.pathsep.join([str(HERE), str(REPO / "tools")] + [env.get("PYTHONPATH", "")]),
+    })
+    cmd = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "mutant_remap", "-m", "not slow",
+           "-o", f"cache_dir={work / '.pytest_cache'}", f"--junitxml={junit}", test]
+    started = time.monotonic()
+    with open(work / "pytest.log", "w") as log:
+        proc = subprocess.Popen(cmd, cwd=REPO, env=env, stdout=log, stderr=subprocess.STDOUT,
+                                stdin=subprocess.DEVNULL)
+        try:
+            code = proc.wait(timeout=timeout_s)
+        except subprocess.TimeoutExpired:
+            stop_tree(proc.pid)
+            proc.wait()
+            return "time-out", f"no verdict after {timeout_s} s", time.monotonic() - started
+    seconds = time.monotonic() - started
+    records = json.loads(report.read_text()) if report.is_file() else []
+    return (*judge(code, records, junit_failures(junit)), seconds)
+
+
+def judge(code, records, failures):
+    if code == 5:
+        return "error", "the test node selected no test"
+    if not records:
+        if code == 0:
+            return "error", "the test ran no simulation"
+        return "error", "the test failed before any simulation: " + "; ".join(m for _, m in failures)[:300]
+    # a known issue fails on the clean RTL too, so it can neither pass a baseline nor kill a mutant
+    relevant = [record for record in records if not record.get("known_issue")]
+    unfinished = [record for record in relevant if record.get("outcome") is None]
+    if unfinished:
+        return "error", "the simulation was cut short"
+    failing = [record for record in relevant if record["outcome"] != "passed"]
+    if not failing:
+        if code == 0:
+            return "passed", f"{len(relevant)} simulation(s) passed"
+        if failures and all(tag == "failure" and "AssertionError" in message for tag, message in failures):
+            return "failed", "a check after the simulation failed: " + failures[0][1][:200]
+        return "error", "pytest failed outside the simulation: " + "; ".join(m for _, m in failures)[:300]
+    last = failing[0]
+    outcome = last["outcome"]
+    message = last.get("message", "").splitlines()
+    first = message[0] if message else ""
+    if outcome == "failed":
+        return "failed", message[1].strip() if len(message) > 1 else first
+    if outcome == "assertion":
+        fired = [line for line in message if str(REPO) in line and "(log " not in line]
+        return "failed", "an RTL check fired: " + (fired[0] if fired else first)
+    if outcome == "build error" or last.get("build_check") == "error":
+        return "build error", first
+    return outcome, first
+
+
+def verdict(outcome):
+    """Status of a mutant from the outcome of its test."""
+    return {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
+
+
+def run_row(row, rtl_source, out, timeout_s):
+    work = out / row["id"]
+    rtl_copy, target, note = prepare(row, work, rtl_source)
+    if target is None:
+        return row["id"], "line gone", note, 0.0
+    outcome, detail, seconds = run_test(row["test"], rtl_copy, work, timeout_s)
+    records = json.loads((work / "runs.json").read_text()) if (work / "runs.json").is_file() else []
+    if records and not any(str(target) in record["files"] for record in records):
+        return row["id"], "error", f"the test never compiled {row['file']}", seconds
+    detail = f"{note}; {detail}" if note else detail
+    return row["id"], verdict(outcome), detail, seconds
+
+
+def run_baseline(test, rtl_source, out, timeout_s):
+    work = out / "baseline" / test.replace("/", "_").replace("::", "__")
+    rtl_copy, _, _ = prepare(None, work, rtl_source)
+    outcome, detail, seconds = run_test(test, rtl_copy, work, timeout_s)
+    return test, outcome, detail, seconds
+
+
+def baseline_only(tests, args):
+    args.out.mkdir(parents=True, exist_ok=True)
+    snapshot = args.out / "rtl_snapshot"
+    if snapshot.exists():
+        shutil.rmtree(snapshot)
+    shutil.copytree(REPO / "rtl", snapshot)
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = [pool.submit(run_baseline, test, snapshot, args.out, args.timeout) for test in tests]
+        for job in concurrent.futures.as_completed(jobs):
+            test, outcome, detail, seconds = job.result()
+            print(f"baseline {test}: {outcome} ({seconds:.0f} s) {detail}", flush=True)
+            failed += outcome != "passed"
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--ci", action="store_true",
+                        help="run the rows of the units in ci_units.txt and fail on any survivor")
+    parser.add_argument("--units", nargs="*", help="run only the rows of these units")
+    parser.add_argument("--ids", nargs="*", help="run only these rows")
+    parser.add_argument("--jobs", "-j", type=int, default=min(8, os.cpu_count() or 2))
+    parser.add_argument("--out", type=Path, default=OUT)
+    parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit of one test in seconds")
+    parser.add_argument("--no-baseline", action="store_true", help="skip the run of each test on the clean RTL")
+    parser.add_argument("--baseline-only", nargs="*", metavar="TEST",
+                        help="only run the tests on the clean RTL (those of the selected rows, or these)")
+    parser.add_argument("--record", action="store_true",
+                        help="write killed or survived into the status column of the table")
+    args = parser.parse_args()
+    args.out = args.out.resolve()
+
+    if args.baseline_only:
+        return baseline_only(args.baseline_only, args)
+    if not args.table.is_file():
+        print(f"mutants: no table at {args.table}")
+        return 1
+    header, columns, rows = read_table(args.table)
+    waived = [row for row in rows if row["status"] == "waived"]
+    problems = []
+    if len(waived) > MAX_WAIVED:
+        problems.append(f"{len(waived)} rows are waived, at most {MAX_WAIVED} may be")
+    for row in rows:
+        if row["status"] in ALLOWED_SURVIVORS and not row["note"].strip():
+            problems.append(f"{row['id']} is {row['status']} without a reason in the note column")
+
+    selected = rows
+    units = ci_units()
+    if args.ci:
+        selected = [row for row in selected if row["unit"] in units]
+        print(f"mutants: CI units {' '.join(sorted(units)) or '(none)'}")
+    if args.units:
+        selected = [row for row in selected if row["unit"] in args.units]
+    if args.ids:
+        selected = [row for row in selected if row["id"] in args.ids]
+    if args.baseline_only is not None:
+        return baseline_only(sorted({row["test"] for row in selected}), args)
+    if not selected:
+        print("mutants: no rows selected")
+        return 1 if args.ci else 0
+
+    args.out.mkdir(parents=True, exist_ok=True)
+    snapshot = args.out / "rtl_snapshot"
+    if snapshot.exists():
+        shutil.rmtree(snapshot)
+    shutil.copytree(REPO / "rtl", snapshot)
+
+    tests = sorted({row["test"] for row in selected})
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        # the rows of a test start as soon as that test has passed on the clean RTL
+        if args.no_baseline:
+            jobs = [pool.submit(run_row, row, snapshot, args.out, args.timeout) for row in selected]
+        else:
+            jobs = []
+            baselines = [pool.submit(run_baseline, test, snapshot, args.out, args.timeout) for test in tests]
+            for job in concurrent.futures.as_completed(baselines):
+                test, outcome, detail, seconds = job.result()
+                print(f"baseline {test}: {outcome} ({seconds:.0f} s) {detail}", flush=True)
+                rows_of_test = [row for row in selected if row["test"] == test]
+                if outcome == "passed":
+                    jobs += [pool.submit(run_row, row, snapshot, args.out, args.timeout) for row in rows_of_test]
+                    continue
+                for row in rows_of_test:
+                    results[row["id"]] = ("not run", f"the test does not pass on the clean RTL ({outcome}: {detail})",
+                                          0.0)
+        for job in concurrent.futures.as_completed(jobs):
+            ident, status, detail, seconds = job.result()
+            results[ident] = (status, detail, seconds)
+            print(f"{ident}: {status} ({seconds:.0f} s) {detail}", flush=True)
+
+    report = io.StringIO()
+    writer = csv.writer(report, lineterminator="\n")
+    writer.writerow(["id", "unit", "class", "test", "status", "seconds", "detail"])
+    for row in selected:
+        status, detail, seconds = results[row["id"]]
+        writer.writerow([row["id"], row["unit"], row["class"], row["test"], status, f"{seconds:.0f}", detail])
+        if args.record and status in ("killed", "survived") and row["status"] not in ALLOWED_SURVIVORS:
+            row["status"] = status
+        if status == "killed":
+            continue
+        if status == "survived" and (row["status"] in ALLOWED_SURVIVORS or row["unit"] not in units):
+            continue
+        problems.append(f"{row['id']} ({row['unit']}, {row['file']}:{row['line']}): {status}: {detail}")
+    (args.out / "results.csv").write_text(report.getvalue())
+    if args.record:
+        write_table(args.table, header, columns, rows)
+
+    counts = {}
+    for status, _, _ in results.values():
+        counts[status] = counts.get(status, 0) + 1
+    print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
+    for problem in problems:
+        print(f"mutants: {problem}")
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
