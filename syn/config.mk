@@ -17,7 +17,13 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
+export POST_MACRO_PLACE_TCL = $(SYN_DIR)macro_snap.tcl
 export GDS_ALLOW_EMPTY = fake.*
+export POST_CTS_TCL = $(SYN_DIR)hold.tcl
+
+# Pins on every track, because kl_regs alone has more ports than a die of its
+# area has places for at every second track
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
