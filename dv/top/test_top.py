@@ -9,7 +9,7 @@ import kl_sim
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parent.parent
-BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "top"
+BUILD = REPO / os.environ.get("KL_BUILD_DIR", "build") / "top"
 TOPLEVEL = "klatovy_ldpc"
 SOURCES = ["rtl/klatovy_ldpc.f"]
 

@@ -308,7 +308,7 @@ class RegisterTest(KlBaseTest):
 class DecodeSweepTest(KlBaseTest):
     """Frames on n192_r12 over a range of Eb/N0, spread over the four rings."""
 
-    ebn0_points = (2.5, 3.0, 3.5, 4.0, 5.0, 6.0)
+    ebn0_points = (1.0, 1.5, 2.0, 2.5, 3.0, 4.0)
     frames_per_point = 2
 
     async def body(self):
@@ -335,8 +335,8 @@ class AcceptanceTest(KlBaseTest):
     max_cycles = 6_000_000
 
     async def body(self):
-        points = {"n192_r12": (2.5, 3.0, 3.5, 4.5), "n384_r13": (3.5, 4.0, 4.5, 5.5),
-                  "n384_r56": (4.5, 5.0, 5.5, 6.5), "n288_r23": (3.0, 3.5, 4.0, 5.0)}
+        points = {"n192_r12": (1.0, 1.5, 2.0, 3.0), "n384_r13": (1.5, 2.0, 2.5, 3.5),
+                  "n384_r56": (3.0, 3.5, 4.0, 5.0), "n288_r23": (1.5, 2.0, 2.5, 3.5)}
         items = {ring: [] for ring in range(4)}
         for number in range(self.frames):
             name = self.code_names[number % len(self.code_names)]
@@ -426,7 +426,7 @@ class RowWeightTest(KlBaseTest):
         items = []
         for number in range(6):
             name = self.code_names[number % 2]
-            ebn0 = 5.5 if name == "n384_r56" else 4.5
+            ebn0 = 4.0 if name == "n384_r56" else 3.0
             items.append(self.noisy_decode(name, ebn0, rv=number % 4, slot=number, iter_limit=8))
         start = self.env.cycles.now
         await self.post(0, items)
@@ -440,7 +440,7 @@ class HarqTest(KlBaseTest):
 
     async def body(self):
         code = codes.load("n192_r12")
-        info, word, _ = frame(code, 0, code.buf_len, 3.0, self.rng)
+        _, word, _ = frame(code, 0, code.buf_len, 2.0, self.rng)
         rate = channel.rate(code)
 
         def version(rv, ebn0):
@@ -448,8 +448,8 @@ class HarqTest(KlBaseTest):
             return llr_bytes(awgn_llrs(bits, ebn0, rate, self.rng), self.rng)
 
         # one ring: NEW then COMBINE, posted together
-        first = self.decode_descriptor(code, version(0, 2.5), rv=0, slot=5, combine=0)
-        second = self.decode_descriptor(code, version(2, 2.5), rv=2, slot=5, combine=1)
+        first = self.decode_descriptor(code, version(0, 1.0), rv=0, slot=5, combine=0)
+        second = self.decode_descriptor(code, version(2, 1.0), rv=2, slot=5, combine=1)
         await self.post(1, [first, second])
         await self.wait_for_completions()
 
@@ -458,7 +458,7 @@ class HarqTest(KlBaseTest):
         await self.write(job.SLOT_INVALIDATE, 5)
         self.env.model.harq.invalidate(5)
         assert not (await self.read(job.SLOT_VALID)) >> 5 & 1, "SLOT_INVALIDATE left slot 5 valid"
-        await self.post(1, [self.decode_descriptor(code, version(1, 3.0), rv=1, slot=5, combine=1)])
+        await self.post(1, [self.decode_descriptor(code, version(1, 2.0), rv=1, slot=5, combine=1)])
         await self.wait_for_completions()
 
         # repetition and combining far past 127, where a wrapping sum would flip signs
@@ -472,8 +472,8 @@ class HarqTest(KlBaseTest):
         assert np.max(np.abs(self.env.model.harq.values[7])) == ratematch.LLR_LIMIT
 
         # across rings: both orders are legal, so both are predicted
-        near = self.decode_descriptor(code, version(1, 2.5), rv=1, slot=5, combine=1)
-        far = self.decode_descriptor(code, version(3, 2.5), rv=3, slot=5, combine=1)
+        near = self.decode_descriptor(code, version(1, 1.5), rv=1, slot=5, combine=1)
+        far = self.decode_descriptor(code, version(3, 1.5), rv=3, slot=5, combine=1)
         near_jobs = await self.post(2, [near], expect=False)
         far_jobs = await self.post(0, [far], expect=False)
         items = near_jobs + far_jobs
@@ -496,25 +496,25 @@ class ReadErrorTest(KlBaseTest):
 
     async def body(self):
         memory = self.env.memory
-        establish = self.noisy_decode("n192_r12", 3.0, rv=0, slot=9)
+        establish = self.noisy_decode("n192_r12", 1.5, rv=0, slot=9)
         await self.post(0, [establish])
         await self.wait_for_completions()
 
         # a COMBINE whose fetch fails leaves the slot untouched, the next COMBINE shows it
-        broken = self.noisy_decode("n192_r12", 3.0, rv=1, slot=9, combine=1)
+        broken = self.noisy_decode("n192_r12", 1.5, rv=1, slot=9, combine=1)
         middle = broken[0].in_addr + broken[0].e_bits // 2
         memory.read_errors.append((middle, middle + 1))
-        follow = self.noisy_decode("n192_r12", 3.0, rv=2, slot=9, combine=1)
-        other = self.noisy_decode("n192_r12", 4.0, rv=0, slot=10)
+        follow = self.noisy_decode("n192_r12", 1.5, rv=2, slot=9, combine=1)
+        other = self.noisy_decode("n192_r12", 3.0, rv=0, slot=10)
         await self.post(0, [broken, follow])
         await self.post(1, [other])
         await self.wait_for_completions()
 
         # a NEW whose fetch fails clears the valid bit, so the COMBINE behind it acts as NEW
-        new = self.noisy_decode("n192_r12", 3.0, rv=0, slot=9)
+        new = self.noisy_decode("n192_r12", 1.5, rv=0, slot=9)
         middle = new[0].in_addr + new[0].e_bits // 2
         memory.read_errors.append((middle - 16, middle + 16))
-        combine = self.noisy_decode("n192_r12", 3.0, rv=3, slot=9, combine=1)
+        combine = self.noisy_decode("n192_r12", 1.5, rv=3, slot=9, combine=1)
         later = self.noisy_decode("n192_r12", CLEAN_EBN0, rv=1, slot=11)
         await self.post(0, [new, combine, later])
         await self.wait_for_completions()
@@ -556,10 +556,10 @@ class AbortTest(KlBaseTest):
         await self.wait_for_completions()
 
         # a NEW waits for its slot behind a slow fetch, is aborted, and the COMBINE behind it acts as NEW
-        holder = self.noisy_decode("n192_r12", 3.0, slot=4)
+        holder = self.noisy_decode("n192_r12", 1.5, slot=4)
         self.env.memory.slow_regions.append((holder[0].in_addr, holder[0].in_addr + holder[0].e_bits, self.slow_cycles))
-        waiting = self.noisy_decode("n192_r12", 3.0, rv=1, slot=4)
-        combine = self.noisy_decode("n192_r12", 3.0, rv=2, slot=4, combine=1)
+        waiting = self.noisy_decode("n192_r12", 1.5, rv=1, slot=4)
+        combine = self.noisy_decode("n192_r12", 1.5, rv=2, slot=4, combine=1)
         jobs = await self.post(1, [holder, waiting, combine], expect=False)
         await self.wait_ring_tail(1, jobs[1].submission.index)
         await AbortSeq(self.env, waiting[0].tag).run()
@@ -569,10 +569,10 @@ class AbortTest(KlBaseTest):
         await self.wait_for_completions()
 
         # the same with a COMBINE that waits: COMBINED stays 0 and the slot keeps its contents
-        holder = self.noisy_decode("n192_r12", 3.0, rv=3, slot=4, combine=1)
+        holder = self.noisy_decode("n192_r12", 1.5, rv=3, slot=4, combine=1)
         self.env.memory.slow_regions.append((holder[0].in_addr, holder[0].in_addr + holder[0].e_bits, self.slow_cycles))
-        waiting = self.noisy_decode("n192_r12", 3.0, rv=0, slot=4, combine=1)
-        after = self.noisy_decode("n192_r12", 3.0, rv=1, slot=4, combine=1)
+        waiting = self.noisy_decode("n192_r12", 1.5, rv=0, slot=4, combine=1)
+        after = self.noisy_decode("n192_r12", 1.5, rv=1, slot=4, combine=1)
         jobs = await self.post(1, [holder, waiting, after], expect=False)
         await self.wait_ring_tail(1, jobs[1].submission.index)
         await AbortSeq(self.env, waiting[0].tag).run()
@@ -732,7 +732,7 @@ class ResetTest(KlBaseTest):
     async def body(self):
         env = self.env
         dut = env.dut
-        items = [self.noisy_decode("n192_r12", 3.0, slot=number) for number in range(6)]
+        items = [self.noisy_decode("n192_r12", 1.5, slot=number) for number in range(6)]
         await self.post(0, items[:3], expect=False)
         await self.post(2, items[3:], expect=False)
         await ClockCycles(dut.clk, int(self.rng.integers(600, 2500)))
