@@ -135,6 +135,7 @@ ACCURACY_ARGS ?=
 accuracy:
 	@if [ ! -f dv/model/accuracy.py ]; then echo "accuracy: dv/model/accuracy.py is missing"; exit 1; fi
 	python3 dv/model/accuracy.py --out $(BUILD)/accuracy $(ACCURACY_ARGS)
+	python3 dv/model/harq_study.py
 
 versions:
 	@$(TOOL_VERSIONS)

@@ -61,12 +61,63 @@ The test command is
 make ci
 ```
 
-which runs `make lint`, `make test` and `make elab`. `.ci/run` installs what
-they need and calls it. Other targets are `make coverage`, `make formal`,
-`make mutants`, `make synth`, `make synth-ecn`, `make pnr` and
-`make accuracy`. The tools that run each step and their versions are listed in
+which runs `make lint`, `make test`, `make elab` and `make mutants`.
+`.ci/run` installs what they need and calls it. `make test` runs the model
+tests, every unit testbench and the shorter top-level tests on the simulator,
+in parallel. The long tests (the 200-frame acceptance run, the throughput run
+and the rest of the top level) run with `make test-slow`. Other targets are
+`make coverage` (every testbench again on Verilator), `make formal`,
+`make synth`, `make synth-<unit>`, `make pnr`, `make accuracy` and
+`make versions`. The tools that run each step and their versions are listed in
 `tools/README.rst`.
 
 ## Measured results
 
+Each figure was measured by the make target named beside it. The targets are
+the requirements' figures.
+
+| Result | Target | Measured | Make target |
+|---|---|---|---|
+| Decoder core, n192_r12 at 6 iterations, two frames in flight | 3,600 cycles per frame | 2,352 cycles per frame | `make test` (kl_decoder testbench) |
+| Fixed-point model against the float FFT-domain sum-product, n192_r12, FER 1e-2, 2,000 frames a point, 30 iterations | within 0.25 dB | 0.148 dB (1.898 against 1.750 dB, offset 3) | `make accuracy` |
+| Top level, n192_r12 at 6 iterations, back-to-back stream, 200-cycle memory read latency, load and unload overlapped | 3,600 cycles per frame | 2,266 cycles per frame (about 114 Mb/s at 450 MHz) | `make test-slow` (top-level `ThroughputTest`) |
+| Acceptance, 200 frames across the four test codes and four Eb/N0 points each | output bits, iteration counts and syndrome weights equal to the model's | all 200 equal | `make test-slow` (top-level `AcceptanceTest`) |
+| HARQ, n192_r12, 300 model frames at 2.5 dB per version | combined at least as good as either version | 300 combined, 300 and 299 alone | `make accuracy` |
+| ECN alone, worst setup slack at the slow corner, 450 MHz | 0 ps or more | +784 ps | `make synth-ecn` |
+| kl_cnp, worst setup slack at the slow corner | 0 ps or more | +685 ps (93,001 registers, 160 macros) | `make synth-cnp` |
+| kl_dma, kl_ratematch, kl_unload, worst setup slack at the slow corner | 0 ps or more | +99, +168 and +313 ps | `make synth-dma`, `make synth-ratematch`, `make synth-unload` |
+| ECN laid out alone | routed, no DRC violation, no negative slack | routed, 0 DRC violations, +730 ps | `make pnr PNR_UNIT=ecn` |
+| ECN netlist against its RTL | equivalent | equivalent | `make equiv-ecn` |
+
 ## Known issues
+
+- A row of weight 12 holds the CNP output port for 13 slots of 16 cycles,
+  because the fixed output schedule leaves one gap between its outputs. The
+  CNP therefore takes one weight-12 row every 208 cycles instead of 192, and
+  decoding with the Z = 16, rate-5/6 code is about 8 % slower than the
+  design's budget (dv/unit/kl_cnp `test_kl_cnp_weight12_every_192`, kept in
+  as a known failure). The throughput target's code is not affected.
+- Nine of the 30 mutants survived their tests (M02 in kl_dma, M11 in
+  kl_regs, M15, M23, M24 and M28 in kl_ratematch, M08, M12 and M29 in
+  kl_layer). M28 was shown equivalent. The other eight still need a test, so
+  the rows of kl_dma, kl_regs, kl_ratematch and kl_layer are not yet in
+  `make mutants`, which runs the rows of kl_cnp, kl_ecn, kl_enc, kl_jobq and
+  kl_unload.
+- The Verilator runs of the kl_dma, kl_ratematch and kl_unload testbenches
+  start from reset values instead of a random state, because Verilator's
+  random clock level gives an edge at time 0 that reaches the register
+  assertions before the testbench drives reset. Their simulator runs start
+  from a random state.
+- Line and branch coverage (`make coverage`) has been measured per unit by
+  the unit's own runs, not as one merged report of the whole suite, so the
+  90 % figure is not yet shown for the block.
+- The whole top has not been laid out, and the routed netlists have not been
+  proved equal to the RTL except the ECN's. The synthesized netlist has not
+  yet run a top-level test or been started from X.
+- The decoder has not been simulated with the ASAP7 macro models
+  (`KL_ASAP7_MACROS`), only with the behavioural RAMs.
+- The HARQ check runs at 2.5 dB per version, where nearly every frame
+  decodes with one version alone, so it shows little about the gain of
+  combining. A lower Eb/N0 point would make it a sharper check.
+- Verilator 5.052 computes `128'(word >> n)` wrongly when `word` is a packed
+  two-dimensional array. kl_ratematch_rx uses a flat vector to avoid it.
