@@ -7,7 +7,7 @@ import cocotb
 import galois
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 import kl_sim
 from klmodel import code as codes
@@ -706,11 +706,37 @@ def run(testcase=None, sim=None, name="default"):
     assert not errors, "\n".join(errors[:10])
 
 
+@cocotb.test(timeout_time=4_000 * CLK_NS, timeout_unit="ns")
+async def abort_command(dut):
+    """A write to ABORT gives one abort with its tag; the same offset in a ring group gives none."""
+    lite = await start(dut)
+    tags = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if dut.abort_valid.value == 1:
+                tags.append(int(dut.abort_tag.value))
+
+    cocotb.start_soon(watch())
+    await lite.write(job.ABORT, 0x1234_ABCD)
+    await ClockCycles(dut.clk, 4)
+    assert tags == [0xABCD], f"aborts seen {tags}"
+
+    tags.clear()
+    for address in (job.RING_BASE_LO + job.ABORT, job.RING_BASE_LO + 2 * job.RING_STRIDE + job.ABORT,
+                    job.CPL_BASE_LO + job.ABORT):
+        await lite.write(address, 0x5555)
+    await ClockCycles(dut.clk, 4)
+    assert tags == [], f"aborts seen {tags}"
+
+
 REGS_TESTS = [
     "reset_values_and_access", "byte_strobes", "ring_base_locked_while_enabled", "hardware_inputs",
     "w1c_against_hardware_set", "read_and_write_in_one_cycle", "commit_every_code",
     "commit_refused_and_invalidate", "commit_while_commit_runs", "entry_ports", "interrupt_coalescing",
-    "access_right_after_reset",
+    "access_right_after_reset", "abort_command",
 ]
 
 
