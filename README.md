@@ -97,12 +97,14 @@ the requirements' figures.
   decoding with the Z = 16, rate-5/6 code is about 8 % slower than the
   design's budget (dv/unit/kl_cnp `test_kl_cnp_weight12_every_192`, kept in
   as a known failure). The throughput target's code is not affected.
-- Nine of the 30 mutants survived their tests (M02 in kl_dma, M11 in
-  kl_regs, M15, M23, M24 and M28 in kl_ratematch, M08, M12 and M29 in
-  kl_layer). M28 was shown equivalent. The other eight still need a test, so
-  the rows of kl_dma, kl_regs, kl_ratematch and kl_layer are not yet in
-  `make mutants`, which runs the rows of kl_cnp, kl_ecn, kl_enc, kl_jobq and
-  kl_unload.
+- Of the 30 mutants (dv/mutants/mutants.csv), 22 are killed. Five (M08,
+  M15, M24, M28, M29) change only a reset value that is overwritten before it
+  is read, and were shown equivalent with a Yosys and ABC miter of the clean
+  and the mutated module, not with eqy or mcy. Three still survive: M02 in
+  kl_dma and M23 in kl_ratematch need the tests written beside them in the
+  table, and M12 in kl_layer looks equivalent but its proof timed out. So
+  `make mutants` runs the rows of kl_cnp, kl_ecn, kl_enc, kl_jobq, kl_regs and
+  kl_unload, and not yet those of kl_dma, kl_ratematch and kl_layer.
 - The Verilator runs of the kl_dma, kl_ratematch and kl_unload testbenches
   start from reset values instead of a random state, because Verilator's
   random clock level gives an edge at time 0 that reaches the register
