@@ -86,8 +86,9 @@ the requirements' figures.
 | ECN alone, worst setup slack at the slow corner, 450 MHz | 0 ps or more | +784 ps | `make synth-ecn` |
 | kl_cnp, worst setup slack at the slow corner | 0 ps or more | +685 ps (93,001 registers, 160 macros) | `make synth-cnp` |
 | kl_dma, kl_ratematch, kl_unload, worst setup slack at the slow corner | 0 ps or more | +99, +168 and +313 ps | `make synth-dma`, `make synth-ratematch`, `make synth-unload` |
-| ECN laid out alone | routed, no DRC violation, no negative slack | routed, 0 DRC violations, +730 ps | `make pnr PNR_UNIT=ecn` |
-| ECN netlist against its RTL | equivalent | equivalent | `make equiv-ecn` |
+| Whole top, worst setup slack at the slow corner, ideal clock | 0 ps or more | -78.6 ps (1,101,821 cells, 254,015 registers, 481 macros, 223,085 um2) | `make synth` |
+| kl_ecn, kl_unload, kl_perm, kl_intrinsic, kl_regs, kl_enc laid out one by one | routed, no DRC violation, no negative setup or hold slack at either corner | all routed with 0 DRC violations and no negative slack; worst hold +2.0 ps (kl_regs, fast corner) | `make pnr PNR_UNIT=<unit>` (figures per unit in syn/README.rst) |
+| Routed netlists of those units against their RTL | equivalent | equivalent for five; kl_regs gets no answer | `make pnr-equiv PNR_UNIT=<unit>` |
 
 ## Known issues
 
@@ -113,9 +114,19 @@ the requirements' figures.
 - Line and branch coverage (`make coverage`) has been measured per unit by
   the unit's own runs, not as one merged report of the whole suite, so the
   90 % figure is not yet shown for the block.
-- The whole top has not been laid out, and the routed netlists have not been
-  proved equal to the RTL except the ECN's. The synthesized netlist has not
-  yet run a top-level test or been started from X.
+- The whole top misses 450 MHz in synthesis by 78.6 ps (`make synth`). The
+  failing paths start in kl_jobq, where one cycle counts the pending jobs per
+  ring, picks a ring and adds its base into the fetch address (42 levels, ten
+  endpoints), and in kl_ratematch_rx, where the window steering chains six
+  terms (-22.3 ps). Both need a register stage in the RTL. This was the first
+  synthesis of the final RTL, and the clock was not relaxed.
+- The top is over 40,000 cells and is laid out unit by unit. kl_cnp,
+  kl_layer, kl_vnu, kl_ratematch, kl_dma and kl_jobq have not been laid out
+  yet. The equivalence check of kl_regs' routed netlist ends without an
+  answer. The synthesized netlist has not run a top-level test or been
+  started from X.
+- Hold repair after the clock tree (syn/hold.tcl) grows the routed units to
+  1.3 to 2.1 times their synthesized cell count.
 - The decoder has not been simulated with the ASAP7 macro models
   (`KL_ASAP7_MACROS`), only with the behavioural RAMs.
 - The HARQ check runs at 2.5 dB per version, where nearly every frame
