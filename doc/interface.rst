@@ -294,7 +294,16 @@ symbols are copied to the output buffer, the context is freed, the bytes are
 written and then the completion record. An encode job needs the encoder.
 
 Every descriptor produces exactly one completion record, in completion order,
-which is not submission order.
+which is not submission order. A job takes DEF_ITER and CNP_OFFSET as they are
+when its descriptor is read. Up to four record writes can be outstanding, and
+CPL_HEAD still advances over them in ring order.
+
+A flushed descriptor is still read, so that its record carries its TAG, but
+nothing else of it is used. After a descriptor read error, the reads already
+issued behind it on the same ring are dropped and issued again once software
+re-enables the ring. The command registers ABORT, FLUSH and SLOT_INVALIDATE act
+only when the byte that holds their field is written (bytes 0 and 1 for the
+tag of ABORT, byte 0 for the others).
 
 Ordering and races
 ------------------
