@@ -16,7 +16,7 @@ from klmodel.harq import Harq  # noqa: E402
 
 CODE = "n192_r12"
 FRAMES = 300
-EBN0_DB = 2.5
+EBN0_DB = 1.5
 E_BITS = 1152
 VERSIONS = (0, 2)
 ITER_LIMIT = job.DEF_ITER_RESET

@@ -82,7 +82,7 @@ the requirements' figures.
 | Fixed-point model against the float FFT-domain sum-product, n192_r12, FER 1e-2, 2,000 frames a point, 30 iterations | within 0.25 dB | 0.148 dB (1.898 against 1.750 dB, offset 3) | `make accuracy` |
 | Top level, n192_r12 at 6 iterations, back-to-back stream, 200-cycle memory read latency, load and unload overlapped | 3,600 cycles per frame | 2,266 cycles per frame (about 114 Mb/s at 450 MHz) | `make test-slow` (top-level `ThroughputTest`) |
 | Acceptance, 200 frames across the four test codes and four Eb/N0 points each | output bits, iteration counts and syndrome weights equal to the model's | all 200 equal | `make test-slow` (top-level `AcceptanceTest`) |
-| HARQ, n192_r12, 300 model frames at 2.5 dB per version | combined at least as good as either version | 300 combined, 300 and 299 alone | `make accuracy` |
+| HARQ, n192_r12, 300 model frames at 1.5 dB per version | combined at least as good as either version | 300 combined, 209 and 215 alone | `make accuracy` |
 | ECN alone, worst setup slack at the slow corner, 450 MHz | 0 ps or more | +784 ps | `make synth-ecn` |
 | kl_cnp, worst setup slack at the slow corner | 0 ps or more | +685 ps (93,001 registers, 160 macros) | `make synth-cnp` |
 | kl_dma, kl_ratematch, kl_unload, worst setup slack at the slow corner | 0 ps or more | +99, +168 and +313 ps | `make synth-dma`, `make synth-ratematch`, `make synth-unload` |
@@ -129,8 +129,5 @@ the requirements' figures.
   1.3 to 2.1 times their synthesized cell count.
 - The decoder has not been simulated with the ASAP7 macro models
   (`KL_ASAP7_MACROS`), only with the behavioural RAMs.
-- The HARQ check runs at 2.5 dB per version, where nearly every frame
-  decodes with one version alone, so it shows little about the gain of
-  combining. A lower Eb/N0 point would make it a sharper check.
 - Verilator 5.052 computes `128'(word >> n)` wrongly when `word` is a packed
   two-dimensional array. kl_ratematch_rx uses a flat vector to avoid it.
