@@ -160,7 +160,8 @@ module kl_unload
         in_left_q <= in_left_q - 1'b1;
         in_beat_q <= in_beat_q + 1'b1;
       end
-      if (active_q && in_left_q == '0 && out_left_q == '0 && !out_valid_q) begin
+      // a job stays active until its DMA request is taken, because the DMA may take data first
+      if (active_q && !req_valid_q && in_left_q == '0 && out_left_q == '0 && !out_valid_q) begin
         active_q <= 1'b0;
       end
       if (req_fire && unload_req.write) begin
