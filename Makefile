@@ -60,10 +60,15 @@ coverage:
 FORMAL_JOBS := $(wildcard formal/*.sby)
 formal:
 	@if [ -z "$(FORMAL_JOBS)" ]; then echo "formal: no proofs written yet (formal/*.sby)"; exit 1; fi
+	mkdir -p $(BUILD)/formal
+	@failed=""; \
 	for job in $(FORMAL_JOBS); do \
 	  name=$$(basename $$job .sby); \
-	  sby -f -d $(BUILD)/formal/$$name $$job; \
-	done
+	  if TMPDIR=/tmp sby -f -d $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1; \
+	  then echo "formal: $$name PASS"; \
+	  else echo "formal: $$name FAILED, see $(BUILD)/formal/$$name.log"; failed="$$failed $$name"; fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "formal: failed or undecided:$$failed"; exit 1; fi
 
 MUTANTS_SCRIPT := dv/mutants/run.py
 # The rows of the units listed in dv/mutants/ci_units.txt; a survivor fails the target

@@ -1,4 +1,4 @@
-// Proof harness of the check-node scheduler: row weights 3 and 4, a short lead
+// Proof harness of the check-node scheduler with a short lead and few row weights
 module kl_cnp_sched_formal
   import kl_pkg::*;
   import kl_cnp_pkg::*;

@@ -1,7 +1,4 @@
-// Properties of the check-node reservation logic, bound into every kl_cnp_sched.
-// Rows are followed from their accept by age alone, as the fixed schedule does. With
-// FORMAL defined the checks are single-expression assertions and the input beats are
-// an assumption; without it the same checks are concurrent SVA for the simulator.
+// Checks on the check-node reservations, bound into every kl_cnp_sched
 module kl_cnp_sched_props
   import kl_pkg::*;
   import kl_cnp_pkg::*;

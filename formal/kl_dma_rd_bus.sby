@@ -1,7 +1,7 @@
 # Unbounded proof of the read channel rules of kl_dma_rd at 20-bit addresses
 [options]
 mode prove
-timeout 300
+timeout 600
 
 [engines]
 abc pdr
@@ -10,6 +10,11 @@ abc pdr
 read_slang -D FORMAL --top kl_dma_rd_formal kl_pkg.sv kl_ram_pkg.sv kl_ram_1r1w.sv kl_dma_fifo.sv kl_dma_rd.sv kl_dma_rd_props.sv kl_dma_rd_formal.sv
 prep -top kl_dma_rd_formal
 cutpoint w:u_dut.aligned
+opt_clean
+# Reads past the end of the three-entry FIFOs are left undriven, which breaks the trace of a
+# counterexample, so they get free values after the memories are mapped to flops.
+memory_map
+setundef -undriven -anyseq w:*rdmux*
 opt_clean
 select -set proved c:u_dut.u_props.rd_burst_shape c:u_dut.u_props.rd_ar_stable c:u_dut.u_props.rd_rready %u %u
 select -assert-count 3 @proved

@@ -1,11 +1,8 @@
-// Proof harness of the read half: a smaller build, short requests, reset in the first cycle
+// Proof harness of the read half with narrow addresses
 module kl_dma_rd_formal
   import kl_pkg::*;
 #(
-    parameter int unsigned AddrBits = 20,
-    parameter int unsigned MaxReads = 8,
-    parameter int unsigned MaxBurst = 16,
-    parameter int unsigned MaxLen = 65535
+    parameter int unsigned AddrBits = 20
 ) (
     input logic                                   clk,
     input kl_dma_req_t   [DMA_RD_CLIENTS-1:0]     rd_req,
@@ -24,8 +21,6 @@ module kl_dma_rd_formal
     kl_cfg_t cfg;
     cfg = KL_CFG;
     cfg.axi_addr_bits = AddrBits;
-    cfg.axi_max_reads = MaxReads;
-    cfg.axi_max_burst = MaxBurst;
     return cfg;
   endfunction
 
@@ -46,10 +41,6 @@ module kl_dma_rd_formal
   logic [7:0] m_axi_arlen;
   logic m_axi_arvalid;
   logic m_axi_rready;
-
-  for (genvar client = 0; client < DMA_RD_CLIENTS; client++) begin : g_len
-    env_len: assume property (@(posedge clk) rd_req[client].len <= 16'(MaxLen));
-  end
 
   kl_dma_rd #(
       .Cfg(Cfg)

@@ -1,7 +1,4 @@
-// Properties of the read half of the AXI4 manager, bound into every kl_dma_rd.
-// The bookkeeping below sees the ports only. With FORMAL defined the checks are
-// single-expression assertions and the memory and clients are assumptions; without
-// it the same checks are concurrent SVA for the simulator.
+// Checks on the read half of the AXI4 manager, bound into every kl_dma_rd
 module kl_dma_rd_props
   import kl_pkg::*;
 #(
@@ -9,30 +6,32 @@ module kl_dma_rd_props
     localparam int unsigned AddrBits = Cfg.axi_addr_bits,
     localparam int unsigned IdBits = Cfg.axi_id_bits
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
+    input logic                               clk,
+    input logic                               rst_n,
     input kl_dma_req_t   [DMA_RD_CLIENTS-1:0] rd_req,
-    input logic      [DMA_RD_CLIENTS-1:0] rd_req_valid,
-    input logic      [DMA_RD_CLIENTS-1:0] rd_req_ready,
+    input logic          [DMA_RD_CLIENTS-1:0] rd_req_valid,
+    input logic          [DMA_RD_CLIENTS-1:0] rd_req_ready,
     input kl_dma_rdata_t [DMA_RD_CLIENTS-1:0] rd_data,
-    input logic      [DMA_RD_CLIENTS-1:0] rd_data_valid,
-    input logic      [DMA_RD_CLIENTS-1:0] rd_data_ready,
+    input logic          [DMA_RD_CLIENTS-1:0] rd_data_valid,
+    input logic          [DMA_RD_CLIENTS-1:0] rd_data_ready,
     /* verilator lint_off SYMRSVDWORD */
-    input kl_abort_t                      abort,
+    input kl_abort_t                          abort,
     /* verilator lint_on SYMRSVDWORD */
-    input logic      [        IdBits-1:0] m_axi_arid,
-    input logic      [      AddrBits-1:0] m_axi_araddr,
-    input logic      [               7:0] m_axi_arlen,
-    input logic                           m_axi_arvalid,
-    input logic                           m_axi_arready,
-    input logic      [        IdBits-1:0] m_axi_rid,
-    input logic      [               1:0] m_axi_rresp,
-    input logic                           m_axi_rlast,
-    input logic                           m_axi_rvalid,
-    input logic                           m_axi_rready
+    input logic          [        IdBits-1:0] m_axi_arid,
+    input logic          [      AddrBits-1:0] m_axi_araddr,
+    input logic          [               7:0] m_axi_arlen,
+    input logic                               m_axi_arvalid,
+    input logic                               m_axi_arready,
+    input logic          [        IdBits-1:0] m_axi_rid,
+    input logic          [               1:0] m_axi_rresp,
+    input logic                               m_axi_rlast,
+    input logic                               m_axi_rvalid,
+    input logic                               m_axi_rready
 );
 
   localparam int unsigned Clients = DMA_RD_CLIENTS;
+  // Per-ID state has four entries, so an index taken from a 2-bit ID never leaves it
+  localparam int unsigned Ids = 4;
   localparam int unsigned MaxReads = Cfg.axi_max_reads;
   localparam int unsigned MaxBurst = Cfg.axi_max_burst;
   localparam int unsigned Bytes = Cfg.axi_data_bits / 8;
@@ -42,9 +41,9 @@ module kl_dma_rd_props
   localparam int unsigned LenBits = $clog2(MaxBurst);
   localparam int unsigned BurstPtrBits = $clog2(MaxReads);
   localparam int unsigned OutBits = $clog2(MaxReads + 2);
-  // Requests are tracked from their accept to the last burst and the last beat, four per client
-  localparam int unsigned Entries = 4;
-  localparam int unsigned EntryBits = 2;
+  // Requests are tracked from their accept to the last burst and the last beat, eight per client
+  localparam int unsigned Entries = 8;
+  localparam int unsigned EntryBits = 3;
 
   typedef logic [CountBits-1:0] count_t;
   typedef logic [EntryBits-1:0] entry_ptr_t;
@@ -76,10 +75,10 @@ module kl_dma_rd_props
 
   // bursts in flight, and per ID in issue order
   logic [OutBits-1:0] outstanding_q;
-  logic [LenBits-1:0] burst_last_q[Clients][MaxReads];
-  logic [BurstPtrBits:0] burst_write_q[Clients];
-  logic [BurstPtrBits:0] burst_read_q[Clients];
-  logic [LenBits-1:0] r_beat_q[Clients];
+  logic [LenBits-1:0] burst_last_q[Ids][MaxReads];
+  logic [BurstPtrBits:0] burst_write_q[Ids];
+  logic [BurstPtrBits:0] burst_read_q[Ids];
+  logic [LenBits-1:0] r_beat_q[Ids];
   logic [Clients-1:0] id_open;
   logic r_id_ok;
   logic [LenBits-1:0] r_last_beat;
@@ -94,9 +93,9 @@ module kl_dma_rd_props
   assign r_last_beat = burst_last_q[r_client[1:0]][burst_read_q[r_client[1:0]][BurstPtrBits-1:0]];
 
   // request entries per client
-  entry_t entry_q[Clients][Entries];
-  entry_ptr_t accept_ptr_q[Clients];
-  entry_ptr_t end_ptr_q[Clients];
+  entry_t entry_q[Ids][Entries];
+  entry_ptr_t accept_ptr_q[Ids];
+  entry_ptr_t end_ptr_q[Ids];
   logic [3:0] ar_wait_q;
 
   // The AR of a client continues the oldest request that is still being issued. After
@@ -162,7 +161,7 @@ module kl_dma_rd_props
       outstanding_q <= '0;
       ar_wait_q <= '0;
       faults_seen_q <= 1'b0;
-      for (int client = 0; client < Clients; client++) begin
+      for (int client = 0; client < Ids; client++) begin
         burst_write_q[client] <= '0;
         burst_read_q[client] <= '0;
         r_beat_q[client] <= '0;

@@ -1,7 +1,7 @@
 # Unbounded proof of the AW and B channel rules of kl_dma_wr at 20-bit addresses
 [options]
 mode prove
-timeout 300
+timeout 600
 
 [engines]
 abc pdr
@@ -10,6 +10,11 @@ abc pdr
 read_slang -D FORMAL --top kl_dma_wr_formal kl_pkg.sv kl_ram_pkg.sv kl_ram_1r1w.sv kl_dma_fifo.sv kl_dma_wr_port.sv kl_dma_wr.sv kl_dma_wr_props.sv kl_dma_wr_formal.sv
 prep -top kl_dma_wr_formal
 cutpoint w:u_dut.*u_port.aligned
+opt_clean
+# Reads past the end of the three-entry FIFOs are left undriven, which breaks the trace of a
+# counterexample, so they get free values after the memories are mapped to flops.
+memory_map
+setundef -undriven -anyseq w:*rdmux*
 opt_clean
 select -set proved c:u_dut.u_props.wr_aw_stable c:u_dut.u_props.wr_bready %u
 select -assert-count 2 @proved

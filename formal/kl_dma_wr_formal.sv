@@ -1,11 +1,8 @@
-// Proof harness of the write half: a smaller build, short requests, reset in the first cycle
+// Proof harness of the write half with narrow addresses
 module kl_dma_wr_formal
   import kl_pkg::*;
 #(
-    parameter int unsigned AddrBits = 20,
-    parameter int unsigned MaxWrites = 4,
-    parameter int unsigned MaxBurst = 16,
-    parameter int unsigned MaxLen = 65535
+    parameter int unsigned AddrBits = 20
 ) (
     input logic                                   clk,
     input kl_dma_req_t   [DMA_WR_CLIENTS-1:0]     wr_req,
@@ -24,8 +21,6 @@ module kl_dma_wr_formal
     kl_cfg_t cfg;
     cfg = KL_CFG;
     cfg.axi_addr_bits = AddrBits;
-    cfg.axi_max_writes = MaxWrites;
-    cfg.axi_max_burst = MaxBurst;
     return cfg;
   endfunction
 
@@ -51,10 +46,6 @@ module kl_dma_wr_formal
   logic m_axi_wlast;
   logic m_axi_wvalid;
   logic m_axi_bready;
-
-  for (genvar client = 0; client < DMA_WR_CLIENTS; client++) begin : g_len
-    env_len: assume property (@(posedge clk) wr_req[client].len <= 16'(MaxLen));
-  end
 
   kl_dma_wr #(
       .Cfg(Cfg)

@@ -1,7 +1,4 @@
-// Properties of the write half of the AXI4 manager, bound into every kl_dma_wr.
-// The bookkeeping sees the ports only. With FORMAL defined the checks are
-// single-expression assertions and the memory and clients are assumptions; without
-// it the same checks are concurrent SVA for the simulator.
+// Checks on the write half of the AXI4 manager, bound into every kl_dma_wr
 module kl_dma_wr_props
   import kl_pkg::*;
 #(
@@ -38,6 +35,8 @@ module kl_dma_wr_props
 );
 
   localparam int unsigned Clients = DMA_WR_CLIENTS;
+  // Per-ID state has four entries, so an index taken from a 2-bit ID never leaves it
+  localparam int unsigned Ids = 4;
   localparam int unsigned MaxWrites = Cfg.axi_max_writes;
   localparam int unsigned MaxBurst = Cfg.axi_max_burst;
   localparam int unsigned Bytes = DataBits / 8;
@@ -46,9 +45,9 @@ module kl_dma_wr_props
   localparam int unsigned CountBits = 17 - OffsetBits;
   localparam int unsigned LenBits = $clog2(MaxBurst);
   localparam int unsigned OutBits = $clog2(MaxWrites + 2);
-  // Requests are tracked from their accept to their response, four per client
-  localparam int unsigned Entries = 4;
-  localparam int unsigned EntryBits = 2;
+  // Requests are tracked from their accept to their response, eight per client
+  localparam int unsigned Entries = 8;
+  localparam int unsigned EntryBits = 3;
   // W bursts are paired with AWs in order, and W runs at most a few bursts ahead
   localparam int unsigned Bursts = 2 * MaxWrites;
   localparam int unsigned BurstBits = $clog2(Bursts);
@@ -103,9 +102,9 @@ module kl_dma_wr_props
   assign b_client = m_axi_bid[1:0];
 
   // request entries per client, oldest at the accept pointer
-  entry_t entry_q[Clients][Entries];
-  entry_ptr_t accept_ptr_q[Clients];
-  entry_ptr_t end_ptr_q[Clients];
+  entry_t entry_q[Ids][Entries];
+  entry_ptr_t accept_ptr_q[Ids];
+  entry_ptr_t end_ptr_q[Ids];
 
   // W bursts against AWs in order
   pair_t pair_q[Bursts];
@@ -131,9 +130,9 @@ module kl_dma_wr_props
       : !w_meets_aw || m_axi_awlen == 8'(w_beat_q);
 
   // bursts of each ID in AW order
-  id_burst_t id_q[Clients][IdDepth];
-  logic [IdPtrBits:0] id_write_q[Clients];
-  logic [IdPtrBits:0] id_read_q[Clients];
+  id_burst_t id_q[Ids][IdDepth];
+  logic [IdPtrBits:0] id_write_q[Ids];
+  logic [IdPtrBits:0] id_read_q[Ids];
   id_burst_t b_head;
   logic b_known;
 
@@ -215,7 +214,7 @@ module kl_dma_wr_props
       for (int index = 0; index < Bursts; index++) begin
         pair_q[index] <= '0;
       end
-      for (int client = 0; client < Clients; client++) begin
+      for (int client = 0; client < Ids; client++) begin
         accept_ptr_q[client] <= '0;
         end_ptr_q[client] <= '0;
         id_write_q[client] <= '0;

@@ -1,4 +1,4 @@
-// Proof harness of the job table: the descriptor fetch cut off, few jobs, slots and rings
+// Proof harness of the job table with the descriptor fetch cut off
 module kl_jobq_formal
   import kl_pkg::*;
 #(

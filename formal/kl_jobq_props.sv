@@ -1,8 +1,4 @@
-// Properties of the job table, bound into every kl_jobq. The checks watch the job
-// table's allocate and arrive strobes from the descriptor fetch, its state and its
-// unit ports. With FORMAL defined the checks are single-expression assertions and
-// the fetch and the units are assumptions; without it the same checks are concurrent
-// SVA for the simulator.
+// Checks on the job table, bound into every kl_jobq
 module kl_jobq_props
   import kl_pkg::*;
 #(

@@ -1,4 +1,4 @@
-// Proof harness of the HARQ commit stage, reset in the first cycle
+// Proof harness of the HARQ commit stage
 module kl_ratematch_softbuf_formal
   import kl_pkg::*;
 (

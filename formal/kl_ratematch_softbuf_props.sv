@@ -1,7 +1,4 @@
-// Properties of the HARQ commit stage, bound into every kl_ratematch_softbuf. The
-// slot RAM port is watched inside the unit. With FORMAL defined the checks are
-// single-expression assertions and the fetch stage is an assumption; without it the
-// same checks are concurrent SVA for the simulator.
+// Checks on the HARQ commit stage, bound into every kl_ratematch_softbuf
 module kl_ratematch_softbuf_props
   import kl_pkg::*;
 #(

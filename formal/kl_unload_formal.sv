@@ -1,4 +1,4 @@
-// Proof harness of the output writer: short jobs, reset in the first cycle
+// Proof harness of the output writer with short jobs
 module kl_unload_formal
   import kl_pkg::*;
 #(

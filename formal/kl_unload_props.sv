@@ -1,6 +1,4 @@
-// Properties of the output writer, bound into every kl_unload. With FORMAL defined
-// the checks are single-expression assertions and the pipeline and the DMA are
-// assumptions; without it the same checks are concurrent SVA for the simulator.
+// Checks on the output writer, bound into every kl_unload
 module kl_unload_props
   import kl_pkg::*;
 (

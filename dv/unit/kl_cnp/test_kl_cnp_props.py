@@ -31,6 +31,9 @@ def test_kl_cnp_props(lead):
         sources=SOURCES,
         test_module="test_kl_cnp_props",
         test_dir=HERE,
+        # Verilator starts its clock at a random level, and an edge at time 0 would let the
+        # checks see registers before reset
+        random_init=kl_sim._sim_name(None) != "verilator",
         build_dir=BUILD / f"lead{lead}",
         seed=9,
         parameters={"Lead": lead},

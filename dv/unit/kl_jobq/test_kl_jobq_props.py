@@ -32,6 +32,9 @@ def test_kl_jobq_props():
         sources=SOURCES,
         test_module="test_kl_jobq_props",
         test_dir=HERE,
+        # Verilator starts its clock at a random level, and an edge at time 0 would let the
+        # checks see registers before reset
+        random_init=kl_sim._sim_name(None) != "verilator",
         build_dir=BUILD,
         seed=43,
         random_module="tb_kl_jobq",

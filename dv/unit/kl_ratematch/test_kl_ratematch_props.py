@@ -1,4 +1,4 @@
-# The HARQ commit stage's proof properties as SVA, bound in under the receive tests
+# The receive path's proof properties as SVA, bound in under the receive tests
 import os
 from pathlib import Path
 
@@ -12,7 +12,7 @@ from test_kl_ratematch import abort, back_to_back, read_errors, receive_codes, s
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
 BUILD = Path(os.environ.get("KL_BUILD", REPO / "build")) / "dv" / "kl_ratematch_props"
-SOURCES = ["rtl/kl_ratematch.f", "formal/kl_ratematch_softbuf_props.sv"]
+SOURCES = ["rtl/kl_ratematch.f", "formal/kl_ratematch_rx_props.sv", "formal/kl_ratematch_softbuf_props.sv"]
 
 
 @pytest.mark.unit
@@ -22,6 +22,9 @@ def test_kl_ratematch_props():
         sources=SOURCES,
         test_module="test_kl_ratematch_props",
         test_dir=HERE,
+        # Verilator starts its clock at a random level, and an edge at time 0 would let the
+        # checks see registers before reset
+        random_init=kl_sim._sim_name(None) != "verilator",
         build_dir=BUILD,
         seed=23,
         timeout_s=3000,

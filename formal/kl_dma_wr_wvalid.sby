@@ -1,0 +1,31 @@
+# Unbounded proof that kl_dma_wr keeps WVALID high through every burst, at 20-bit addresses
+[options]
+mode prove
+timeout 600
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL --top kl_dma_wr_formal kl_pkg.sv kl_ram_pkg.sv kl_ram_1r1w.sv kl_dma_fifo.sv kl_dma_wr_port.sv kl_dma_wr.sv kl_dma_wr_props.sv kl_dma_wr_formal.sv
+prep -top kl_dma_wr_formal
+cutpoint w:u_dut.*u_port.aligned
+opt_clean
+# Reads past the end of the three-entry FIFOs are left undriven, which breaks the trace of a
+# counterexample, so they get free values after the memories are mapped to flops.
+memory_map
+setundef -undriven -anyseq w:*rdmux*
+opt_clean
+select -set proved c:u_dut.u_props.wr_w_burst
+select -assert-count 1 @proved
+chformal -assert -remove @proved %n
+
+[files]
+rtl/kl_pkg.sv
+rtl/kl_ram_pkg.sv
+rtl/kl_ram_1r1w.sv
+rtl/kl_dma_fifo.sv
+rtl/kl_dma_wr_port.sv
+rtl/kl_dma_wr.sv
+formal/kl_dma_wr_props.sv
+formal/kl_dma_wr_formal.sv
