@@ -86,6 +86,7 @@ the requirements' figures.
 | ECN alone, worst setup slack at the slow corner, 450 MHz | 0 ps or more | +784 ps | `make synth-ecn` |
 | kl_cnp, worst setup slack at the slow corner | 0 ps or more | +685 ps (93,001 registers, 160 macros) | `make synth-cnp` |
 | kl_dma, kl_ratematch, kl_unload, worst setup slack at the slow corner | 0 ps or more | +99, +168 and +313 ps | `make synth-dma`, `make synth-ratematch`, `make synth-unload` |
+| Proofs of ordering, ownership and completeness (kl_dma, kl_unload, kl_ratematch, kl_cnp scheduler, kl_jobq) | every job decided | 12 of 12 pass, 6 unbounded and 6 bounded at 8 to 55 cycles (formal/README.rst) | `make formal` |
 | Whole top, worst setup slack at the slow corner, ideal clock | 0 ps or more | -78.6 ps (1,101,821 cells, 254,015 registers, 481 macros, 223,085 um2) | `make synth` |
 | kl_ecn, kl_unload, kl_perm, kl_intrinsic, kl_regs, kl_enc laid out one by one | routed, no DRC violation, no negative setup or hold slack at either corner | all routed with 0 DRC violations and no negative slack; worst hold +2.0 ps (kl_regs, fast corner) | `make pnr PNR_UNIT=<unit>` (figures per unit in syn/README.rst) |
 | Routed netlists of those units against their RTL | equivalent | equivalent for five; kl_regs gets no answer | `make pnr-equiv PNR_UNIT=<unit>` |
@@ -111,6 +112,10 @@ the requirements' figures.
   random clock level gives an edge at time 0 that reaches the register
   assertions before the testbench drives reset. Their simulator runs start
   from a random state.
+- The proofs of kl_dma's streams (10 cycles) and of kl_jobq (8 cycles, with the
+  descriptor fetch replaced by assumptions) are shallow, the CNP scheduler's
+  output-timing properties are checked in simulation only, and `make formal`
+  is not part of CI.
 - Line and branch coverage (`make coverage`) has been measured per unit by
   the unit's own runs, not as one merged report of the whole suite, so the
   90 % figure is not yet shown for the block.
