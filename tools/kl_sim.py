@@ -169,12 +169,19 @@ def _tail(log):
     return "\n".join(lines[-LOG_TAIL:])
 
 
-def _errors(log):
+def _log_lines(log, pattern):
     try:
         lines = log.read_text(errors="replace").splitlines()
     except OSError:
         return []
-    return [line.strip() for line in lines if re.match(r"\s*(%?Error|ERROR|FATAL|Fatal)\b", line)][:5]
+    return [line.strip() for line in lines if pattern.match(line)]
+
+
+ERROR_LINE = re.compile(r"\s*(%?Error|ERROR|FATAL|Fatal)\b")
+
+
+def _errors(log):
+    return _log_lines(log, ERROR_LINE)[:5]
 
 
 ASSERTION_LINE = re.compile(r"^\s*(\[[^\]]*\]\s*)?(ERROR: \S+\.s?vh?:\d+|%Error: \S+\.s?vh?:\d+)")
@@ -182,11 +189,7 @@ ASSERTION_LINE = re.compile(r"^\s*(\[[^\]]*\]\s*)?(ERROR: \S+\.s?vh?:\d+|%Error:
 
 def _assertion_errors(log):
     """Lines where the design reported $error or a failed assertion, which the simulator may not turn into an exit code."""
-    try:
-        lines = log.read_text(errors="replace").splitlines()
-    except OSError:
-        return []
-    return [line.strip() for line in lines if ASSERTION_LINE.match(line)]
+    return _log_lines(log, ASSERTION_LINE)
 
 
 def _run(commands, cwd, env, log, timeout_s):
