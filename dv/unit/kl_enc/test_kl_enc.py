@@ -382,8 +382,6 @@ def run(name, sim=None):
         seed=9,
         sim=sim,
         timeout_s=1200,
-        # Rewriting every module's asserts breaks galois' compiled matrix product
-        extra_env={"COCOTB_REWRITE_ASSERTION_FILES": "test_*.py"},
     )
 
 
