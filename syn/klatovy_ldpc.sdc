@@ -4,7 +4,13 @@ set io_max [expr {0.25 * $clock_period}]
 set io_min 20
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 40 [get_clocks clk]
+set_clock_uncertainty -setup 40 [get_clocks clk]
+
+# Hold keeps a smaller margin. The 40 ps of setup covers jitter across a whole
+# period, while a hold check compares two edges of one clock cycle, so only the
+# skew left after the clock tree matters there. 10 ps keeps a guard over the
+# router's skew estimate without padding every short path with buffers.
+set_clock_uncertainty -hold 10 [get_clocks clk]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
