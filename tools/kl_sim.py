@@ -2,6 +2,7 @@
 
 from __future__ import annotations
 
+import hashlib
 import os
 import re
 import shutil
@@ -16,6 +17,8 @@ REPO = Path(__file__).resolve().parent.parent
 TEAM_SIM = "poppy"
 SIMS = (TEAM_SIM, "verilator")
 LOG_TAIL = 60
+# A model of the whole top takes minutes to compile on a loaded machine
+VERILATOR_BUILD_S = 3600
 
 
 def _sim_name(sim):
@@ -138,13 +141,28 @@ def _poppy_commands(toplevel, files, incdirs, defines, parameters, seed, random_
     return [cmd]
 
 
-def _verilator_commands(toplevel, files, incdirs, defines, parameters, seed, random_init, build_dir):
+def _verilator_version():
+    try:
+        return subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout.strip()
+    except OSError:
+        return "verilator missing"
+
+
+def _verilator_build(toplevel, files, incdirs, defines, parameters, env, log, timeout_s):
+    """Build the Verilator model once per set of sources, defines and parameters, and return its binary.
+
+    Every test of a testbench runs the same model with its own seed and test
+    filter, so parallel pytest workers share one build. The build folder is
+    keyed by the content of every source, and a lock keeps two workers from
+    building it at once.
+    """
+    import fcntl
+
     import cocotb_tools.config
 
-    obj_dir = build_dir / "obj_dir"
     libs = cocotb_tools.config.libs_dir
     main_cpp = cocotb_tools.config.share_dir / "lib" / "verilator" / "verilator.cpp"
-    build = ["verilator", "-cc", "--exe", "-Mdir", str(obj_dir), "--top-module", toplevel]
+    build = ["verilator", "-cc", "--exe", "-Mdir", "obj_dir", "--top-module", toplevel]
     build += ["--vpi", "--public-flat-rw", "--prefix", "Vtop", "-o", toplevel]
     build += ["--timescale", "1ns/1ps", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
     build += ["--coverage-line", "--coverage-user"]
@@ -154,11 +172,29 @@ def _verilator_commands(toplevel, files, incdirs, defines, parameters, seed, ran
     build += _define_args(defines, "-D")
     build += [f"-G{name}={value}" for name, value in parameters.items()]
     build += [str(main_cpp)] + [str(path) for path in files]
-    make = ["make", "-j", str(os.cpu_count() or 2), "-C", str(obj_dir), "-f", "Vtop.mk"]
-    run = [str(obj_dir / toplevel), f"+verilator+seed+{max(seed, 1)}"]
-    run += ["+verilator+rand+reset+2" if random_init else "+verilator+rand+reset+0"]
-    run += [f"+verilator+coverage+file+{build_dir / 'coverage.dat'}"]
-    return [build, make, run]
+
+    digest = hashlib.sha256()
+    digest.update(_verilator_version().encode())
+    digest.update("\0".join(build).encode())
+    for path in files:
+        digest.update(path.read_bytes())
+    cache = REPO / "build" / "verilator" / f"{toplevel}-{digest.hexdigest()[:16]}"
+    cache.mkdir(parents=True, exist_ok=True)
+    binary = cache / "obj_dir" / toplevel
+    done = cache / "done"
+
+    make = ["make", "-j", str(os.cpu_count() or 2), "-C", "obj_dir", "-f", "Vtop.mk"]
+    with open(cache / "lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if done.is_file() and binary.is_file():
+            with open(log, "w") as out:
+                out.write(f"# reusing the Verilator model built in {cache}\n")
+            return binary, None, 0
+        shutil.rmtree(cache / "obj_dir", ignore_errors=True)
+        failed_cmd, code = _run([build, make], cache, env, log, timeout_s)
+        if failed_cmd is None:
+            done.write_text("\n".join(str(path) for path in files) + "\n")
+        return binary, failed_cmd, code
 
 
 def _tail(log):
@@ -192,9 +228,9 @@ def _assertion_errors(log):
     return _log_lines(log, ASSERTION_LINE)
 
 
-def _run(commands, cwd, env, log, timeout_s):
+def _run(commands, cwd, env, log, timeout_s, append=False):
     deadline = time.monotonic() + timeout_s
-    with open(log, "w") as out:
+    with open(log, "a" if append else "w") as out:
         for cmd in commands:
             out.write("$ " + " ".join(cmd) + "\n")
             out.flush()
@@ -268,15 +304,20 @@ def run_cocotb(toplevel, sources, test_module, test_dir, build_dir, seed=1, para
         raise AssertionError(f"simulator '{name}' is not on PATH")
     if name == "verilator":
         env.setdefault("COCOTB_TRUST_INERTIAL_WRITES", "1")
-        commands = _verilator_commands(
-            toplevel, files, incdirs, all_defines, parameters, seed, random_init, build_dir
+        binary, failed_cmd, code = _verilator_build(
+            toplevel, files, incdirs, all_defines, parameters, env, log, max(timeout_s, VERILATOR_BUILD_S)
         )
+        if failed_cmd is not None:
+            raise AssertionError(f"{failed_cmd} exited with {code} building the model (log {log})\n{_tail(log)}")
+        run = [str(binary), f"+verilator+seed+{max(seed, 1)}"]
+        run += ["+verilator+rand+reset+2" if random_init else "+verilator+rand+reset+0"]
+        run += [f"+verilator+coverage+file+{build_dir / 'coverage.dat'}"]
+        failed_cmd, code = _run([run], build_dir, env, log, timeout_s, append=True)
     else:
         commands = _poppy_commands(
             toplevel, files, incdirs, all_defines, parameters, seed, random_init, random_module
         )
-
-    failed_cmd, code = _run(commands, build_dir, env, log, timeout_s)
+        failed_cmd, code = _run(commands, build_dir, env, log, timeout_s)
     if failed_cmd is not None and not results.is_file():
         raise AssertionError(f"{failed_cmd} exited with {code}, no results (log {log})\n{_tail(log)}")
     passed, failed = read_results(results)
