@@ -45,17 +45,31 @@ elab:
 
 ci: lint test elab mutants
 
-# Line coverage: every testbench again on Verilator, then one merged report
+# Line and branch coverage: the suite again on Verilator, merged into one report
+# of the RTL, then the top-level cover points
+COVERAGE_MIN := 90
+COVERAGE_DIR := $(BUILD)/coverage
 coverage:
-	rm -rf $(BUILD)/coverage
-	mkdir -p $(BUILD)/coverage
-	touch $(BUILD)/coverage/start
+	@command -v lcov > /dev/null || { echo "coverage: lcov is not installed"; exit 1; }
+	rm -rf $(COVERAGE_DIR)
+	mkdir -p $(COVERAGE_DIR)
+	touch $(COVERAGE_DIR)/start
 	KL_SIM=verilator $(PYTEST) -n $(PYTEST_JOBS) -m "not slow and not verilator" $(TESTS)
-	files=$$(find $(BUILD) -name coverage.dat -newer $(BUILD)/coverage/start); \
+	files=$$(find $(BUILD) -name coverage.dat -newer $(COVERAGE_DIR)/start); \
 	if [ -z "$$files" ]; then echo "coverage: no coverage data was written"; exit 1; fi; \
-	verilator_coverage --write $(BUILD)/coverage/merged.dat $$files
-	verilator_coverage --annotate $(BUILD)/coverage/annotated --annotate-min 1 $(BUILD)/coverage/merged.dat \
-	  | tee $(BUILD)/coverage/summary.txt
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$files
+	verilator_coverage --write-info $(COVERAGE_DIR)/all.info $(COVERAGE_DIR)/merged.dat
+	lcov --quiet --extract $(COVERAGE_DIR)/all.info '$(CURDIR)/rtl/*' --rc branch_coverage=1 \
+	  --output-file $(COVERAGE_DIR)/rtl.info
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat > /dev/null
+	lcov --summary $(COVERAGE_DIR)/rtl.info --rc branch_coverage=1 2>&1 | tee $(COVERAGE_DIR)/summary.txt
+	@lines=$$(sed -n 's/^ *lines\.*: *\([0-9.]*\)%.*/\1/p' $(COVERAGE_DIR)/summary.txt); \
+	branches=$$(sed -n 's/^ *branches\.*: *\([0-9.]*\)%.*/\1/p' $(COVERAGE_DIR)/summary.txt); \
+	if [ -z "$$lines" ] || [ -z "$$branches" ]; then echo "coverage: summary not understood"; exit 1; fi; \
+	echo "coverage: RTL lines $$lines %, branches $$branches %, minimum $(COVERAGE_MIN) %"; \
+	awk -v l=$$lines -v b=$$branches -v m=$(COVERAGE_MIN) 'BEGIN { exit !(l >= m && b >= m) }' \
+	  || { echo "coverage: below $(COVERAGE_MIN) %"; exit 1; }
+	python3 dv/coverage/cover_points.py $(BUILD)/top --newer $(COVERAGE_DIR)/start --out $(COVERAGE_DIR)/cover_points.json
 
 FORMAL_JOBS := $(wildcard formal/*.sby)
 formal:
