@@ -64,6 +64,7 @@ module kl_jobq_fetch
   logic [RINGS-1:0][IndexBits-1:0] flush_end_q;
   logic [RINGS-1:0] flushing_q;
   logic [RINGS-1:0][IndexBits-1:0] index_mask;
+  logic [RINGS-1:0][IndexBits-1:0] head_index_q;
   logic [RINGS-1:0] eligible;
   logic [RINGS-1:0] flush_fetch;
 
@@ -72,6 +73,11 @@ module kl_jobq_fetch
   logic [RING_BITS-1:0] pick_ring;
   kl_job_t pick_job;
   logic any_free;
+  logic select_valid_q;
+  kl_addr_t select_base_q;
+  logic [IndexBits-1:0] select_index_q;
+  kl_job_t select_job_q;
+  logic select_move;
   logic addr_valid_q;
   logic [31:0] addr_low_q;
   logic addr_carry_q;
@@ -125,12 +131,13 @@ module kl_jobq_fetch
       flush_fetch[ring] = flushing_q[ring] && fetch_q[ring] != flush_end_q[ring];
       eligible[ring] = ring_has_room[ring] && (flush_fetch[ring] || (!flushing_q[ring] &&
           ring_enable[ring] && !ring_blocked[ring] &&
-          fetch_q[ring] != (ring_head[ring] & index_mask[ring])));
+          fetch_q[ring] != head_index_q[ring]));
     end
   end
 
-  assign any_free  = |job_free;
+  assign any_free = |job_free;
   assign addr_move = addr_valid_q && (!rd_req_valid || rd_req_ready);
+  assign select_move = select_valid_q && (!addr_valid_q || addr_move);
 
   always_comb begin
     pick_ring  = '0;
@@ -147,21 +154,32 @@ module kl_jobq_fetch
         pick_job = JOB_BITS'(job);
       end
     end
+    // A free stage anywhere in the issue pipeline lets it take a pick whatever the read ready
+    // does, which keeps the ready input off the allocation path.
     pick_valid = pick_valid && any_free && reads_q < ReadBits'(MaxReads) &&
-        (!addr_valid_q || addr_move);
+        !(select_valid_q && addr_valid_q && rd_req_valid);
   end
 
   assign alloc_valid = pick_valid;
   assign alloc_job   = pick_job;
   assign alloc_ring  = pick_ring;
 
-  // read issue, the address add is split over two stages
+  // read issue
+  // The pick only registers the ring's base and index, and the address add runs in the two
+  // stages after it. Adding in the pick cycle put the room count, the ring priority and a
+  // 32-bit add on one path, which missed the clock.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      addr_valid_q <= 1'b0;
-      rd_req_valid <= 1'b0;
+      select_valid_q <= 1'b0;
+      addr_valid_q   <= 1'b0;
+      rd_req_valid   <= 1'b0;
     end else begin
       if (pick_valid) begin
+        select_valid_q <= 1'b1;
+      end else if (select_move) begin
+        select_valid_q <= 1'b0;
+      end
+      if (select_move) begin
         addr_valid_q <= 1'b1;
       end else if (addr_move) begin
         addr_valid_q <= 1'b0;
@@ -176,10 +194,14 @@ module kl_jobq_fetch
 
   always_ff @(posedge clk) begin
     if (pick_valid) begin
-      {addr_carry_q, addr_low_q} <= 33'(ring_base[pick_ring][31:0]) +
-          33'({fetch_q[pick_ring], DescShift'(0)});
-      addr_high_base_q <= ring_base[pick_ring][63:32];
-      addr_job_q <= pick_job;
+      select_base_q  <= ring_base[pick_ring];
+      select_index_q <= fetch_q[pick_ring];
+      select_job_q   <= pick_job;
+    end
+    if (select_move) begin
+      {addr_carry_q, addr_low_q} <= 33'(select_base_q[31:0]) + 33'({select_index_q, DescShift'(0)});
+      addr_high_base_q <= select_base_q[63:32];
+      addr_job_q <= select_job_q;
     end
     if (addr_move) begin
       rd_req.addr <= {addr_high_base_q + 32'(addr_carry_q), addr_low_q};
@@ -313,6 +335,18 @@ module kl_jobq_fetch
   assign tail_next = (tail_q[arrive_ring_q] + 1'b1) & index_mask[arrive_ring_q];
 
   // ring pointers
+  // RING_HEAD is taken a cycle late through head_index_q, to keep the size mask off the pick
+  // path. It reads as a write that landed a cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_index_q <= '0;
+    end else begin
+      for (int unsigned ring = 0; ring < RINGS; ring++) begin
+        head_index_q[ring] <= ring_reset[ring] ? '0 : ring_head[ring] & index_mask[ring];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_q <= '0;
@@ -375,6 +409,9 @@ module kl_jobq_fetch
       rd_req
   ))
   else $error("kl_jobq_fetch: descriptor read request dropped before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid && select_valid_q |-> select_move)
+  else $error("kl_jobq_fetch: pick overwrote a stalled address stage");
 
   assert property (@(posedge clk) disable iff (!rst_n) reads_q <= ReadBits'(MaxReads))
   else $error("kl_jobq_fetch: more descriptor reads out than allowed");
