@@ -1,7 +1,8 @@
-// Job queue: the table of 8 jobs between descriptor fetch and completion. Each cycle the
-// highest-priority ring whose head job can go takes one step, and jobs of one ring leave in
-// ring order. A decode job holds an LLR context and its HARQ slot through the load, and jobs
-// on one slot are serialized in the order their descriptors were read.
+// Job queue: the table of 8 jobs between descriptor fetch and completion. The fetch fills the
+// table, the arbiter picks one ring step a cycle in strict ring priority and ring order, and the
+// table applies it along with the unit responses. A decode job holds an LLR context and its HARQ
+// slot through the load, and jobs on one slot are serialized in the order their descriptors
+// were read.
 module kl_jobq
   import kl_pkg::*;
 #(
@@ -94,8 +95,6 @@ module kl_jobq
 
   localparam int unsigned RingRoom = 4;
   localparam int unsigned RoomBits = $clog2(JOBS + 1);
-  localparam int unsigned OrderBits = $clog2(JOBS);
-
   typedef enum logic [3:0] {
     JOB_FREE,
     JOB_FETCH,
@@ -107,14 +106,6 @@ module kl_jobq
     JOB_DONE,
     JOB_WRITE
   } job_state_e;
-
-  typedef enum logic [2:0] {
-    ACT_NONE,
-    ACT_LOAD,
-    ACT_ENC,
-    ACT_ABORT,
-    ACT_ABORT_NEW
-  } action_e;
 
   // job table
   job_state_e [JOBS-1:0] state_q;
@@ -160,18 +151,15 @@ module kl_jobq
   logic [RINGS-1:0] ring_blocked;
   logic [RINGS-1:0][RoomBits-1:0] ring_pending;
 
-  // ring order
-  logic [RINGS-1:0][JOBS-1:0][JOB_BITS-1:0] order_q;
-  logic [RINGS-1:0][OrderBits-1:0] order_head_q;
-  logic [RINGS-1:0][OrderBits:0] order_count_q;
-  logic [RINGS-1:0] order_pop;
-  logic [RINGS-1:0][JOB_BITS-1:0] head_job;
-
   // dispatch
-  action_e [RINGS-1:0] ring_action;
-  action_e action;
-  logic [RING_BITS-1:0] action_ring;
+  logic action_load;
+  logic action_encode;
+  logic action_abort;
+  logic action_invalidate;
   kl_job_t action_job;
+  logic [SLOT_BITS-1:0] action_slot;
+  logic [JOBS-1:0] job_loading;
+  logic [JOBS-1:0] job_decoding;
   logic [HARQ_SLOTS-1:0] slot_held_q;
   logic [HARQ_SLOTS-1:0] inv_pending_q;
   logic [CONTEXTS-1:0] ctx_busy_q;
@@ -182,7 +170,6 @@ module kl_jobq
 
   // slot invalidates
   logic inv_from_load;
-  logic inv_from_abort;
   logic inv_from_reg;
   logic [SLOT_BITS-1:0] inv_reg_slot;
 
@@ -200,14 +187,12 @@ module kl_jobq
   logic dec_abort_pick;
 
   // completion
-  logic take_ready;
   logic take_valid;
   kl_job_t take_job;
   kl_cpl_t take_record;
   logic retire_valid;
   kl_job_t retire_job;
   logic retire_err;
-  logic [JOB_BITS-1:0] take_rr_q;
   logic [JOBS-1:0] done_mask;
   logic unused_fields;
 
@@ -269,83 +254,6 @@ module kl_jobq
       .rd_data_ready(desc_rd_data_ready)
   );
 
-  // ring order of the queued jobs
-  for (genvar ring = 0; ring < RINGS; ring++) begin : g_order
-    logic push;
-    logic [OrderBits-1:0] push_slot;
-
-    assign push = arrive_valid && arrive_good && arrive_ring == RING_BITS'(ring);
-    assign push_slot = order_head_q[ring] + OrderBits'(order_count_q[ring]);
-    assign head_job[ring] = order_q[ring][order_head_q[ring]];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        order_head_q[ring]  <= '0;
-        order_count_q[ring] <= '0;
-      end else begin
-        if (order_pop[ring]) begin
-          order_head_q[ring] <= order_head_q[ring] + 1'b1;
-        end
-        order_count_q[ring] <= order_count_q[ring] + (OrderBits + 1)'(push) -
-            (OrderBits + 1)'(order_pop[ring]);
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (push) begin
-        order_q[ring][push_slot] <= arrive_job;
-      end
-    end
-  end
-
-  // what each ring head can do this cycle
-  always_comb begin
-    for (int unsigned ring = 0; ring < RINGS; ring++) begin
-      kl_job_t job;
-      logic slot_free;
-      job = head_job[ring];
-      slot_free = wait_q[job] == '0 && !slot_held_q[slot_q[job]];
-      ring_action[ring] = ACT_NONE;
-      ring_blocked[ring] = 1'b0;
-      if (order_count_q[ring] != '0) begin
-        if (abort_q[job] && (encode_q[job] || combine_q[job])) begin
-          ring_action[ring] = ACT_ABORT;
-        end else if (abort_q[job]) begin
-          ring_blocked[ring] = !slot_free;
-          if (slot_free && !inv_from_load) begin
-            ring_action[ring] = ACT_ABORT_NEW;
-          end
-        end else if (encode_q[job]) begin
-          if (!enc_req_valid) begin
-            ring_action[ring] = ACT_ENC;
-          end
-        end else begin
-          ring_blocked[ring] = !slot_free || inv_pending_q[slot_q[job]];
-          if (slot_free && !inv_pending_q[slot_q[job]] && ctx_avail && !load_req_valid) begin
-            ring_action[ring] = ACT_LOAD;
-          end
-        end
-      end
-    end
-  end
-
-  // strict ring priority, one step a cycle
-  always_comb begin
-    action = ACT_NONE;
-    action_ring = '0;
-    for (int ring = RINGS - 1; ring >= 0; ring--) begin
-      if (ring_action[ring] != ACT_NONE) begin
-        action = ring_action[ring];
-        action_ring = RING_BITS'(ring);
-      end
-    end
-    action_job = head_job[action_ring];
-    order_pop  = '0;
-    if (action != ACT_NONE) begin
-      order_pop[action_ring] = 1'b1;
-    end
-  end
-
   // contexts
   assign ctx_avail = !(&ctx_busy_q);
 
@@ -376,7 +284,7 @@ module kl_jobq
       ctx_busy_q <= '0;
     end else begin
       ctx_busy_q <= ctx_busy_q & ~ctx_release;
-      if (action == ACT_LOAD) begin
+      if (action_load) begin
         ctx_busy_q[ctx_pick] <= 1'b1;
       end
     end
@@ -389,7 +297,6 @@ module kl_jobq
 
   // HARQ slots, held from the load dispatch to its response
   assign inv_from_load = load_rsp_valid && !combine_q[load_job] && !load_rsp.combined;
-  assign inv_from_abort = action == ACT_ABORT_NEW;
 
   always_comb begin
     inv_reg_slot = '0;
@@ -400,7 +307,7 @@ module kl_jobq
         inv_from_reg = 1'b1;
       end
     end
-    inv_from_reg = inv_from_reg && !inv_from_load && !inv_from_abort;
+    inv_from_reg = inv_from_reg && !inv_from_load;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -412,8 +319,8 @@ module kl_jobq
       if (load_rsp_valid) begin
         slot_held_q[slot_q[load_job]] <= 1'b0;
       end
-      if (action == ACT_LOAD) begin
-        slot_held_q[slot_q[action_job]] <= 1'b1;
+      if (action_load) begin
+        slot_held_q[action_slot] <= 1'b1;
       end
       if (inv_from_reg) begin
         inv_pending_q[inv_reg_slot] <= 1'b0;
@@ -421,9 +328,13 @@ module kl_jobq
       if (slot_inv_valid) begin
         inv_pending_q[slot_inv_slot] <= 1'b1;
       end
-      slot_inv.valid <= inv_from_load || inv_from_abort || inv_from_reg;
-      slot_inv.slot <= inv_from_load ? slot_q[load_job] :
-          inv_from_abort ? slot_q[action_job] : inv_reg_slot;
+      // A NEW job aborted before its load clears the slot through the invalidate queue,
+      // which goes out before any later load of the slot.
+      if (action_invalidate) begin
+        inv_pending_q[action_slot] <= 1'b1;
+      end
+      slot_inv.valid <= inv_from_load || inv_from_reg;
+      slot_inv.slot  <= inv_from_load ? slot_q[load_job] : inv_reg_slot;
     end
   end
 
@@ -433,132 +344,80 @@ module kl_jobq
     if (load_rsp_valid) begin
       release_now[load_job] = 1'b1;
     end
-    if (action == ACT_ABORT || action == ACT_ABORT_NEW) begin
+    if (action_abort) begin
       release_now[action_job] = 1'b1;
     end
   end
 
-  // decoder slots, offered only while one is free so that the request is taken at once and a
-  // job that still waits can be aborted
+  // dispatch picks
   always_comb begin
-    dec_waiting = '0;
     for (int unsigned job = 0; job < JOBS; job++) begin
-      dec_waiting[job] = state_q[job] == JOB_DEC_WAIT;
-    end
-    dec_wait_abort = 1'b0;
-    dec_wait_abort_job = '0;
-    for (int job = JOBS - 1; job >= 0; job--) begin
-      if (dec_waiting[job] && abort_q[job]) begin
-        dec_wait_abort = 1'b1;
-        dec_wait_abort_job = JOB_BITS'(job);
-      end
-    end
-    dec_pick = 1'b0;
-    dec_pick_job = '0;
-    for (int ring = RINGS - 1; ring >= 0; ring--) begin
-      logic found;
-      kl_job_t first;
-      found = 1'b0;
-      first = '0;
-      for (int job = JOBS - 1; job >= 0; job--) begin
-        if (dec_waiting[job] && !abort_q[job] && ring_q[job] == RING_BITS'(ring)) begin
-          found = 1'b1;
-          first = JOB_BITS'(job);
-        end
-      end
-      if (found) begin
-        dec_pick = 1'b1;
-        dec_pick_job = first;
-      end
-    end
-    dec_pick = dec_pick && !dec_req_valid && dec_req_ready;
-  end
-
-  // abort requests to the units, held back while the request to that unit is still pending
-  always_comb begin
-    load_abort_pick = 1'b0;
-    load_abort_job  = '0;
-    dec_abort_pick  = 1'b0;
-    dec_abort_job   = '0;
-    for (int job = JOBS - 1; job >= 0; job--) begin
-      if (state_q[job] == JOB_LOAD && abort_q[job] && !abort_sent_q[job] &&
-          !(load_req_valid && load_req.job == JOB_BITS'(job))) begin
-        load_abort_pick = 1'b1;
-        load_abort_job  = JOB_BITS'(job);
-      end
-      if (state_q[job] == JOB_DEC && abort_q[job] && !abort_sent_q[job] &&
-          !(dec_req_valid && dec_req.job == JOB_BITS'(job))) begin
-        dec_abort_pick = 1'b1;
-        dec_abort_job  = JOB_BITS'(job);
-      end
+      job_loading[job]  = state_q[job] == JOB_LOAD;
+      dec_waiting[job]  = state_q[job] == JOB_DEC_WAIT;
+      job_decoding[job] = state_q[job] == JOB_DEC;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_abort <= '0;
-      dec_abort  <= '0;
-    end else begin
-      load_abort.valid <= load_abort_pick;
-      load_abort.job <= load_abort_job;
-      dec_abort.valid <= dec_abort_pick;
-      dec_abort.job <= dec_abort_job;
-    end
-  end
-
-  // requests to the units
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_req_valid <= 1'b0;
-      enc_req_valid  <= 1'b0;
-      dec_req_valid  <= 1'b0;
-    end else begin
-      if (action == ACT_LOAD) begin
-        load_req_valid <= 1'b1;
-      end else if (load_req_ready) begin
-        load_req_valid <= 1'b0;
-      end
-      if (action == ACT_ENC) begin
-        enc_req_valid <= 1'b1;
-      end else if (enc_req_ready) begin
-        enc_req_valid <= 1'b0;
-      end
-      if (dec_pick) begin
-        dec_req_valid <= 1'b1;
-      end else if (dec_req_ready) begin
-        dec_req_valid <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (action == ACT_LOAD) begin
-      load_req.job <= action_job;
-      load_req.code <= code_q[action_job];
-      load_req.rv <= rv_q[action_job];
-      load_req.slot <= slot_q[action_job];
-      load_req.combine <= combine_q[action_job];
-      load_req.ctx <= ctx_pick;
-      load_req.in_addr <= in_addr_q[action_job];
-      load_req.e_bits <= e_bits_q[action_job];
-    end
-    if (action == ACT_ENC) begin
-      enc_req.job <= action_job;
-      enc_req.code <= code_q[action_job];
-      enc_req.rv <= rv_q[action_job];
-      enc_req.in_addr <= in_addr_q[action_job];
-      enc_req.out_addr <= out_addr_q[action_job];
-      enc_req.e_bits <= e_bits_q[action_job];
-    end
-    if (dec_pick) begin
-      dec_req.job <= dec_pick_job;
-      dec_req.code <= code_q[dec_pick_job];
-      dec_req.ctx <= ctx_q[dec_pick_job];
-      dec_req.iter_limit <= iter_q[dec_pick_job];
-      dec_req.offset <= offset_q[dec_pick_job];
-      dec_req.out_addr <= out_addr_q[dec_pick_job];
-    end
-  end
+  kl_jobq_arb #(
+      .load_req_t(load_req_t),
+      .dec_req_t (dec_req_t),
+      .enc_req_t (enc_req_t)
+  ) u_arb (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .arrive_valid      (arrive_valid),
+      .arrive_good       (arrive_good),
+      .arrive_ring       (arrive_ring),
+      .arrive_job        (arrive_job),
+      .job_abort         (abort_q),
+      .job_abort_sent    (abort_sent_q),
+      .job_encode        (encode_q),
+      .job_combine       (combine_q),
+      .job_ring          (ring_q),
+      .job_slot          (slot_q),
+      .job_wait          (wait_q),
+      .job_loading       (job_loading),
+      .job_dec_waiting   (dec_waiting),
+      .job_decoding      (job_decoding),
+      .job_code          (code_q),
+      .job_rv            (rv_q),
+      .job_iter          (iter_q),
+      .job_offset        (offset_q),
+      .job_e_bits        (e_bits_q),
+      .job_in_addr       (in_addr_q),
+      .job_out_addr      (out_addr_q),
+      .job_ctx           (ctx_q),
+      .slot_held         (slot_held_q),
+      .inv_pending       (inv_pending_q),
+      .ctx_avail         (ctx_avail),
+      .ctx_pick          (ctx_pick),
+      .ring_blocked      (ring_blocked),
+      .action_load       (action_load),
+      .action_encode     (action_encode),
+      .action_abort      (action_abort),
+      .action_invalidate (action_invalidate),
+      .action_job        (action_job),
+      .action_slot       (action_slot),
+      .dec_pick          (dec_pick),
+      .dec_pick_job      (dec_pick_job),
+      .dec_wait_abort    (dec_wait_abort),
+      .dec_wait_abort_job(dec_wait_abort_job),
+      .load_abort_pick   (load_abort_pick),
+      .load_abort_job    (load_abort_job),
+      .dec_abort_pick    (dec_abort_pick),
+      .dec_abort_job     (dec_abort_job),
+      .load_req          (load_req),
+      .load_req_valid    (load_req_valid),
+      .load_req_ready    (load_req_ready),
+      .load_abort        (load_abort),
+      .enc_req           (enc_req),
+      .enc_req_valid     (enc_req_valid),
+      .enc_req_ready     (enc_req_ready),
+      .dec_req           (dec_req),
+      .dec_req_valid     (dec_req_valid),
+      .dec_req_ready     (dec_req_ready),
+      .dec_abort         (dec_abort)
+  );
 
   assign dec_rsp_ready = 1'b1;
   assign enc_rsp_ready = 1'b1;
@@ -623,12 +482,15 @@ module kl_jobq
         end
       end
 
-      unique case (action)
-        ACT_LOAD: state_q[action_job] <= JOB_LOAD;
-        ACT_ENC: state_q[action_job] <= JOB_ENC;
-        ACT_ABORT, ACT_ABORT_NEW: state_q[action_job] <= JOB_DONE;
-        default: ;
-      endcase
+      if (action_load) begin
+        state_q[action_job] <= JOB_LOAD;
+      end
+      if (action_encode) begin
+        state_q[action_job] <= JOB_ENC;
+      end
+      if (action_abort) begin
+        state_q[action_job] <= JOB_DONE;
+      end
 
       if (load_rsp_valid) begin
         state_q[load_job] <= load_ok ? JOB_DEC_WAIT : JOB_DONE;
@@ -686,10 +548,10 @@ module kl_jobq
       weight_q[arrive_job] <= '0;
     end
 
-    if (action == ACT_LOAD) begin
+    if (action_load) begin
       ctx_q[action_job] <= ctx_pick;
     end
-    if (action == ACT_ABORT || action == ACT_ABORT_NEW) begin
+    if (action_abort) begin
       status_q[action_job] <= KL_ST_ABORTED;
     end
     if (load_rsp_valid) begin
@@ -723,20 +585,11 @@ module kl_jobq
     end
   end
 
-  // completion records, taken round robin
+  // completion records
   always_comb begin
     for (int unsigned job = 0; job < JOBS; job++) begin
       done_mask[job] = state_q[job] == JOB_DONE;
     end
-    take_job   = '0;
-    take_valid = 1'b0;
-    for (int step = JOBS - 1; step >= 0; step--) begin
-      if (done_mask[take_rr_q+JOB_BITS'(step)]) begin
-        take_job   = take_rr_q + JOB_BITS'(step);
-        take_valid = 1'b1;
-      end
-    end
-    take_valid = take_valid && take_ready;
   end
 
   always_comb begin
@@ -748,14 +601,6 @@ module kl_jobq
     take_record.index = 16'(index_q[take_job]);
     take_record.iters = 5'(iters_q[take_job]);
     take_record.weight = 16'(weight_q[take_job]);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      take_rr_q <= '0;
-    end else if (take_valid) begin
-      take_rr_q <= take_job + 1'b1;
-    end
   end
 
   kl_jobq_cpl #(
@@ -772,7 +617,7 @@ module kl_jobq
       .cpl_enable   (cpl_enable),
       .cpl_reset    (cpl_reset),
       .cpl_head     (cpl_head),
-      .take_ready   (take_ready),
+      .job_done     (done_mask),
       .take_valid   (take_valid),
       .take_job     (take_job),
       .take_record  (take_record),
@@ -846,7 +691,7 @@ module kl_jobq
   else $error("kl_jobq: context %0d freed while not in use", ctx_free.ctx);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      action == ACT_LOAD |-> !slot_held_q[slot_q[action_job]])
+      action_load |-> !slot_held_q[slot_q[action_job]] && action_slot == slot_q[action_job])
   else $error("kl_jobq: HARQ slot dispatched twice");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -854,18 +699,8 @@ module kl_jobq
   else $error("kl_jobq: slot invalidated while a job holds it");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      action != ACT_NONE |-> state_q[action_job] == JOB_QUEUED)
+      action_load || action_encode || action_abort |-> state_q[action_job] == JOB_QUEUED)
   else $error("kl_jobq: dispatched a job that is not queued");
-
-  for (genvar ring = 0; ring < RINGS; ring++) begin : g_order_check
-    assert property (@(posedge clk) disable iff (!rst_n)
-        order_count_q[ring] <= (OrderBits + 1)'(JOBS))
-    else $error("kl_jobq: ring %0d order queue overflow", ring);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        order_pop[ring] |-> order_count_q[ring] != '0)
-    else $error("kl_jobq: ring %0d order queue underflow", ring);
-  end
 
   // one record per job: a job is free again only after its record was written
   for (genvar job = 0; job < JOBS; job++) begin : g_job_check

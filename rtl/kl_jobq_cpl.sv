@@ -1,8 +1,9 @@
-// Completion writer. A record is taken only while the completion ring is enabled and has a
-// free entry, then written as one 16-byte beat at the producer index. Several writes can be
-// out at once, and since they share one write ID their responses return in order, so we
-// advance CPL_HEAD and retire the job one response at a time. A CPL_SIZE write restarts the
-// ring at index 0, and writes still out at that moment retire without moving the new head.
+// Completion writer. Done jobs are taken round robin while the completion ring is enabled
+// and has a free entry, and each record is written as one 16-byte beat at the producer index.
+// Several writes can be out at once, and since they share one write ID their responses return
+// in order, so we advance CPL_HEAD and retire the job one response at a time. A CPL_SIZE write
+// restarts the ring at index 0, and writes still out at that moment retire without moving the
+// new head.
 module kl_jobq_cpl
   import kl_pkg::*;
 #(
@@ -25,9 +26,9 @@ module kl_jobq_cpl
     input  logic                     cpl_reset,
     output logic     [IndexBits-1:0] cpl_head,
 
-    output logic    take_ready,
-    input  logic    take_valid,
-    input  kl_job_t take_job,
+    input  logic    [JOBS-1:0] job_done,
+    output logic    take_valid,
+    output kl_job_t take_job,
     input  kl_cpl_t take_record,
 
     output logic    retire_valid,
@@ -57,6 +58,9 @@ module kl_jobq_cpl
   logic [IndexBits-1:0] head_q;
   logic [WriteBits-1:0] writes_q;
   logic ring_full;
+  logic room_q;
+  logic take_ready;
+  logic [JOB_BITS-1:0] take_rr_q;
 
   logic addr_valid_q;
   logic [31:0] addr_low_q;
@@ -79,8 +83,39 @@ module kl_jobq_cpl
   // ring space, counting records taken but not yet answered
   assign index_mask = IndexBits'((1 << cpl_size) - 1);
   assign issue_next = (issue_q + 1'b1) & index_mask;
-  assign ring_full = issue_next == (cpl_tail & index_mask);
-  assign take_ready = cpl_enable && !ring_full && writes_q < WriteBits'(MaxWrites) && !addr_valid_q;
+  assign ring_full  = issue_next == (cpl_tail & index_mask);
+  assign take_ready = room_q && writes_q < WriteBits'(MaxWrites) && !addr_valid_q;
+
+  // The room check is registered to keep the ring registers off the take path. It lags the
+  // issue index by a cycle, but a take always sets addr_valid_q, which covers that cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_q <= 1'b0;
+    end else begin
+      room_q <= cpl_enable && !ring_full;
+    end
+  end
+
+  // done jobs taken round robin
+  always_comb begin
+    take_job   = '0;
+    take_valid = 1'b0;
+    for (int step = JOBS - 1; step >= 0; step--) begin
+      if (job_done[take_rr_q+JOB_BITS'(step)]) begin
+        take_job   = take_rr_q + JOB_BITS'(step);
+        take_valid = 1'b1;
+      end
+    end
+    take_valid = take_valid && take_ready;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_rr_q <= '0;
+    end else if (take_valid) begin
+      take_rr_q <= take_job + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -53,5 +53,6 @@ rtl/kl_regs_irq.sv
 rtl/kl_regs.sv
 rtl/kl_jobq_fetch.sv
 rtl/kl_jobq_cpl.sv
+rtl/kl_jobq_arb.sv
 rtl/kl_jobq.sv
 rtl/klatovy_ldpc.sv
