@@ -115,6 +115,25 @@ module kl_jobq_props
 
   assign record = kl_cpl_t'(cpl_wr_data.data);
 
+  // exactly one record per descriptor, and one loading job per slot
+  logic arrive_owed;
+  logic [JOBS-1:0] record_kept;
+  logic slot_shared;
+
+  assign arrive_owed = arrive_valid && !arrive_drop && owes_record_q[arrive_job];
+
+  always_comb begin
+    slot_shared = 1'b0;
+    for (int job = 0; job < JOBS; job++) begin
+      record_kept[job] = !owes_record_q[job] || (state_q[job] != Free && state_q[job] != Fetch);
+      for (int other = job + 1; other < JOBS; other++) begin
+        if (state_q[job] == Load && state_q[other] == Load && job_slot_q[job] == job_slot_q[other]) begin
+          slot_shared = 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     load_slot_free = 1'b1;
     load_in_order = 1'b1;
@@ -265,6 +284,9 @@ module kl_jobq_props
   jq_record_once: assert property (@(posedge clk) disable iff (!rst_n) !cpl_req_fire || record_ok);
   jq_record_fields: assert property (@(posedge clk) disable iff (!rst_n) !cpl_data_fire || record_data_ok);
   jq_reuse: assert property (@(posedge clk) disable iff (!rst_n) !alloc_valid || alloc_ok);
+  jq_record_owed: assert property (@(posedge clk) disable iff (!rst_n) !arrive_owed);
+  jq_record_kept: assert property (@(posedge clk) disable iff (!rst_n) &record_kept);
+  jq_slot_single: assert property (@(posedge clk) disable iff (!rst_n) !slot_shared);
 `else
   /* verilator lint_off SYNCASYNCNET */
   env_alloc: assume property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> state_q[alloc_job] == Free)
@@ -312,6 +334,19 @@ module kl_jobq_props
 
   jq_reuse: assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> alloc_ok)
   else $error("kl_jobq_props: job %0d reused before its record was written", alloc_job);
+
+  jq_record_owed: assert property (@(posedge clk) disable iff (!rst_n) arrive_valid && !arrive_drop |->
+      !owes_record_q[arrive_job])
+  else $error("kl_jobq_props: descriptor for job %0d while its last record is still owed", arrive_job);
+
+  for (genvar job = 0; job < JOBS; job++) begin : g_record_check
+    jq_record_kept: assert property (@(posedge clk) disable iff (!rst_n)
+        owes_record_q[job] |-> state_q[job] != Free && state_q[job] != Fetch)
+    else $error("kl_jobq_props: job %0d freed before its record was written", job);
+  end
+
+  jq_slot_single: assert property (@(posedge clk) disable iff (!rst_n) !slot_shared)
+  else $error("kl_jobq_props: two jobs hold one HARQ slot between dispatch and release");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
