@@ -340,8 +340,9 @@ Abort with a tag that matches no job                  No effect. Descriptors rea
 Flush of a ring                                       Every descriptor from RING_TAIL to RING_HEAD at the
                                                       time of the write completes FLUSHED. A descriptor
                                                       whose read was already issued runs normally
-RING_HEAD write during a descriptor fetch             The new value counts from the next cycle. No
-                                                      descriptor is read twice or skipped
+RING_HEAD write during a descriptor fetch             The new value counts from the second cycle
+                                                      after the write. No descriptor is read twice
+                                                      or skipped
 Register read and write in the same cycle             The read returns the value before the write
 W1C clear and hardware set of one bit in one cycle    The bit stays set
 SLOT_INVALIDATE while a job holds the slot            Applied when the job releases the slot
