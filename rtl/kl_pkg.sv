@@ -409,7 +409,7 @@ package kl_pkg;
     int unsigned ready_out [MAX_RW];
     int unsigned merge_done;
     int unsigned start;
-    int unsigned slot;
+    int unsigned last_slot;
 
     ecn = KL_CFG.ecn_cycles;
     for (int unsigned k = 0; k < MAX_RW; k++) begin
@@ -442,17 +442,17 @@ package kl_pkg;
     ready_out[dc-1] = ready_f[dc-2];
     ready_out[0] = ready_b[1];
 
-    // outputs leave in descending edge order on 16-cycle boundaries
-    slot = 0;
-    for (int unsigned k = dc; k >= 1; k--) begin
+    // The outputs leave back to back in descending edge order, on 16-cycle boundaries.
+    // Edge k leaves 16k cycles before edge 0, so edge 0 takes the first boundary at which
+    // every edge's result is ready. Results that come every 19 cycles wait in the output
+    // buffer, and the port carries a row of weight dc in 16 dc cycles.
+    last_slot = 0;
+    for (int unsigned k = 0; k < dc; k++) begin
       int unsigned earliest;
-      earliest = ((ready_out[k-1] + MSG_LEN - 1) / MSG_LEN) * MSG_LEN;
-      if (k == dc) slot = earliest;
-      else if (earliest > slot + MSG_LEN) slot = earliest;
-      else slot = slot + MSG_LEN;
-      if (k - 1 == edge_idx) return slot;
+      earliest = ((ready_out[k] + MSG_LEN * k + MSG_LEN - 1) / MSG_LEN) * MSG_LEN;
+      if (earliest > last_slot) last_slot = earliest;
     end
-    return slot;
+    return last_slot - MSG_LEN * edge_idx;
   endfunction
 
 endpackage

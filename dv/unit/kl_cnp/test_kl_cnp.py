@@ -46,13 +46,9 @@ def out_start(dc, edge):
     for k in range(dc - 2, 0, -1):
         merge_done = max(merge_done, ready_f[k - 1], ready_b[k + 1]) + ECN_CYCLES
         ready_out[k] = merge_done
-    slot = None
-    for k in range(dc - 1, -1, -1):
-        earliest = -(-ready_out[k] // MSG_LEN) * MSG_LEN
-        slot = earliest if slot is None else max(earliest, slot + MSG_LEN)
-        if k == edge:
-            return slot
-    raise ValueError(edge)
+    # back to back in descending edge order, on 16-cycle boundaries, edge 0 last
+    last = max(-(-(ready_out[k] + MSG_LEN * k) // MSG_LEN) * MSG_LEN for k in range(dc))
+    return last - MSG_LEN * edge
 
 
 def row_period(dc):
@@ -413,8 +409,5 @@ def test_kl_cnp_lead33():
 
 
 @pytest.mark.unit
-@pytest.mark.known_issue(
-    "kl_cnp_out_start gives a weight-12 row 13 output slots, so the output port takes one every 208 cycles"
-)
 def test_kl_cnp_weight12_every_192():
     run("weight12_192", testcase="weight12_every_192")
