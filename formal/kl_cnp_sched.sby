@@ -8,7 +8,7 @@ timeout 300
 abc bmc3
 
 [script]
-read_slang -D FORMAL --top kl_cnp_sched_formal -G MaxDc=3 -G Lead=2 kl_pkg.sv kl_cnp_pkg.sv kl_cnp_sched.sv kl_cnp_sched_props.sv kl_cnp_sched_formal.sv
+read_slang -D FORMAL --top kl_cnp_sched_formal -G MaxDc=3 -G Lead=2 kl_pkg.sv kl_cnp_pkg.sv kl_cnp_rsv.sv kl_cnp_sched.sv kl_cnp_sched_props.sv kl_cnp_sched_formal.sv
 prep -top kl_cnp_sched_formal
 select -set proved c:u_dut.u_props.cs_input c:u_dut.u_props.cs_fwd_unit c:u_dut.u_props.cs_bwd_unit c:u_dut.u_props.cs_merge_unit %u %u %u
 select -assert-count 4 @proved
@@ -17,6 +17,7 @@ chformal -assert -remove @proved %n
 [files]
 rtl/kl_pkg.sv
 rtl/kl_cnp_pkg.sv
+rtl/kl_cnp_rsv.sv
 rtl/kl_cnp_sched.sv
 formal/kl_cnp_sched_props.sv
 formal/kl_cnp_sched_formal.sv

@@ -6,6 +6,7 @@ package kl_cnp_pkg;
 
   localparam int unsigned ROW_STORES = KL_CFG.row_stores;
   localparam int unsigned STORE_BITS = $clog2(ROW_STORES);
+  localparam int unsigned STORE_SLOTS = 1 << STORE_BITS;
 
   // Row store RAMs. The backward RAM holds m_1 to m_(dc-2), the merge RAM holds f_0 to f_(dc-3).
   localparam int unsigned BWD_SLOTS = MAX_RW - 2;
@@ -72,6 +73,34 @@ package kl_cnp_pkg;
     logic [MERGE_ADDR_BITS-1:0] merge_wr_addr;
     logic                       tail;
   } kl_cnp_in_cmd_t;
+
+  // Ready times of a row, in cycles from its first input beat. An ECN operation that the
+  // schedule starts at S loads its operands at S - 1.
+  function automatic int unsigned kl_cnp_fwd_ready(int unsigned ecn, int unsigned k);
+    return k == 0 ? MSG_LEN : 2 * MSG_LEN + ecn * k;
+  endfunction
+
+  function automatic int unsigned kl_cnp_merge_begin(int unsigned ecn, int unsigned dc);
+    int unsigned last_fwd;
+    last_fwd = kl_cnp_fwd_ready(ecn, dc - 3);
+    return last_fwd > MSG_LEN * dc ? last_fwd : MSG_LEN * dc;
+  endfunction
+
+  // A row holds its store until its last output beat has left
+  function automatic int unsigned kl_cnp_life(int unsigned dc);
+    return kl_cnp_out_start(dc, 0) + MSG_LEN;
+  endfunction
+
+  // Width of the ages and busy counts of a build
+  function automatic int unsigned kl_cnp_time_bits(int unsigned min_dc, int unsigned max_dc,
+                                                   int unsigned lead);
+    int unsigned longest;
+    longest = 0;
+    for (int unsigned dc = min_dc; dc <= max_dc; dc++) begin
+      if (kl_cnp_life(dc) > longest) longest = kl_cnp_life(dc);
+    end
+    return $clog2(lead + longest + 4);
+  endfunction
 
   function automatic logic [BWD_ADDR_BITS-1:0] kl_bwd_addr(logic [STORE_BITS-1:0] store,
                                                            logic [RW_BITS-1:0] index);

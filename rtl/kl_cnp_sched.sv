@@ -1,8 +1,7 @@
-// Reservations and timing of the check-node processors. A row is accepted when a row
-// store is free by its first input beat and the input, the three ECN units and the
-// output port are each free from the row's first use of them, so every row keeps the
-// fixed schedule of kl_cnp_out_start. Sequencers then walk each unit through its
-// rows in order and issue one command word per cycle, a cycle ahead, to all lanes.
+// Timing of the check-node processors. The reservation table accepts a row only when
+// every unit is free at the row's fixed times, so the sequencers here never wait: each
+// takes up a row when its store reaches the unit's start age, walks the unit through
+// the row's operations and issues one command word per cycle, a cycle ahead, to all lanes.
 module kl_cnp_sched
   import kl_pkg::*;
   import kl_cnp_pkg::*;
@@ -28,34 +27,7 @@ module kl_cnp_sched
   localparam int unsigned DcValues = 1 << RW_BITS;
   localparam int unsigned PhaseBits = $clog2(Ecn);
   localparam int unsigned CountBits = $clog2(Ecn + 2);
-  localparam int unsigned StoreSlots = 1 << STORE_BITS;
-
-  /* verilator coverage_off */  // constant functions, evaluated at elaboration only
-  // Schedule times count cycles from the row's first input beat. An ECN operation
-  // that the schedule starts at S loads its operands at S - 1, one cycle earlier, so
-  // that a result can leave the output register exactly when the schedule has it ready.
-  function automatic int unsigned fwd_ready(int unsigned k);
-    return k == 0 ? MSG_LEN : 2 * MSG_LEN + Ecn * k;
-  endfunction
-
-  function automatic int unsigned merge_begin(int unsigned dc);
-    return fwd_ready(dc - 3) > MSG_LEN * dc ? fwd_ready(dc - 3) : MSG_LEN * dc;
-  endfunction
-
-  function automatic int unsigned life(int unsigned dc);
-    return kl_cnp_out_start(dc, 0) + MSG_LEN;
-  endfunction
-
-  function automatic int unsigned life_max();
-    int unsigned longest;
-    longest = 0;
-    for (int unsigned dc = MinDc; dc <= MaxDc; dc++) begin
-      if (life(dc) > longest) longest = life(dc);
-    end
-    return longest;
-  endfunction
-
-  localparam int unsigned TimeBits = $clog2(Lead + life_max() + 4);
+  localparam int unsigned TimeBits = kl_cnp_time_bits(Cfg.min_row_weight, Cfg.max_row_weight, Lead);
 
   typedef logic [TimeBits-1:0] time_t;
   typedef time_t time_by_dc_t[DcValues];
@@ -63,64 +35,36 @@ module kl_cnp_sched
   typedef logic [DcValues-1:0] flag_by_dc_t;
   typedef logic [DcValues-1:0] flags_by_dc_t[DcValues];
 
-  typedef enum logic [2:0] {
-    TIME_BWD_GO,
-    TIME_MERGE_GO,
-    TIME_OUT_GO,
-    TIME_LIFE,
-    TIME_BWD_FIRST,
-    TIME_MERGE_FIRST,
-    TIME_OUT_FIRST,
-    TIME_OUT_STEP
-  } time_kind_e;
-
-  typedef enum logic [2:0] {
-    END_IN,
-    END_FWD,
-    END_BWD,
-    END_MERGE,
-    END_OUT
-  } end_kind_e;
-
-  // Ages that start a sequencer (its state then describes the read cycle one cycle on),
-  // first cycles of use and life of a row
-  function automatic time_by_dc_t time_table(time_kind_e kind);
-    time_by_dc_t table_time;
-    for (int unsigned dc = 0; dc < DcValues; dc++) begin
-      table_time[dc] = '0;
-      if (dc >= MinDc && dc <= MaxDc) begin
-        case (kind)
-          TIME_BWD_GO: table_time[dc] = time_t'(MSG_LEN * dc - 3 + Lead);
-          TIME_MERGE_GO: table_time[dc] = time_t'(merge_begin(dc) - 3 + Lead);
-          TIME_OUT_GO: table_time[dc] = time_t'(kl_cnp_out_start(dc, dc - 1) - 1 + Lead);
-          TIME_LIFE: table_time[dc] = time_t'(life(dc));
-          TIME_BWD_FIRST: table_time[dc] = time_t'(MSG_LEN * dc - 1 + Lead);
-          TIME_MERGE_FIRST: table_time[dc] = time_t'(merge_begin(dc) - 1 + Lead);
-          TIME_OUT_STEP:
-          table_time[dc] = time_t'(kl_cnp_out_start(dc, dc - 2) - kl_cnp_out_start(dc, dc - 1));
-          default: table_time[dc] = time_t'(kl_cnp_out_start(dc, dc - 1) + Lead);
-        endcase
-      end
-    end
-    return table_time;
+  /* verilator coverage_off */  // constant functions, evaluated at elaboration only
+  function automatic int unsigned merge_begin(int unsigned dc);
+    return kl_cnp_merge_begin(Ecn, dc);
   endfunction
 
-  // Busy time left after accepting a row, one cycle after the accept
-  function automatic time_by_dc_t end_table(end_kind_e kind);
-    time_by_dc_t table_end;
+  function automatic int unsigned fwd_ready(int unsigned k);
+    return kl_cnp_fwd_ready(Ecn, k);
+  endfunction
+
+  // Cycles from the first output's load to the second
+  function automatic time_by_dc_t out_first_step_table();
+    time_by_dc_t table_step;
     for (int unsigned dc = 0; dc < DcValues; dc++) begin
-      table_end[dc] = '0;
+      table_step[dc] = '0;
       if (dc >= MinDc && dc <= MaxDc) begin
-        case (kind)
-          END_IN: table_end[dc] = time_t'(MSG_LEN * dc + Lead - 1);
-          END_FWD: table_end[dc] = time_t'(2 * MSG_LEN - 1 + Ecn * (dc - 2) + Lead - 1);
-          END_BWD: table_end[dc] = time_t'(MSG_LEN * dc - 1 + Ecn * (dc - 2) + Lead - 1);
-          END_MERGE: table_end[dc] = time_t'(merge_begin(dc) - 1 + Ecn * (dc - 2) + Lead - 1);
-          default: table_end[dc] = time_t'(life(dc) + Lead - 1);
-        endcase
+        table_step[dc] = time_t'(kl_cnp_out_start(dc, dc - 2) - kl_cnp_out_start(dc, dc - 1));
       end
     end
-    return table_end;
+    return table_step;
+  endfunction
+
+  // The forward unit's last result leaves straight from its result register, which the
+  // next row's first forward operation overwrites. Returns 0 if that can come first.
+  function automatic logic fwd_output_held();
+    logic held;
+    held = 1'b1;
+    for (int unsigned dc = MinDc; dc <= MaxDc; dc++) begin
+      held = held && kl_cnp_out_start(dc, dc - 1) < MSG_LEN * dc + fwd_ready(1);
+    end
+    return held;
   endfunction
 
   // Cycles from one output's load to the next
@@ -171,21 +115,7 @@ module kl_cnp_sched
 
   /* verilator coverage_on */
 
-  localparam time_t FwdGoAge = time_t'(2 * MSG_LEN - 3 + Lead);
-  localparam time_t FwdFirst = time_t'(2 * MSG_LEN - 1 + Lead);
-  localparam time_by_dc_t BwdGoAge = time_table(TIME_BWD_GO);
-  localparam time_by_dc_t MergeGoAge = time_table(TIME_MERGE_GO);
-  localparam time_by_dc_t OutGoAge = time_table(TIME_OUT_GO);
-  localparam time_by_dc_t Life = time_table(TIME_LIFE);
-  localparam time_by_dc_t BwdFirst = time_table(TIME_BWD_FIRST);
-  localparam time_by_dc_t MergeFirst = time_table(TIME_MERGE_FIRST);
-  localparam time_by_dc_t OutFirst = time_table(TIME_OUT_FIRST);
-  localparam time_by_dc_t OutFirstStep = time_table(TIME_OUT_STEP);
-  localparam time_by_dc_t InEnd = end_table(END_IN);
-  localparam time_by_dc_t FwdEnd = end_table(END_FWD);
-  localparam time_by_dc_t BwdEnd = end_table(END_BWD);
-  localparam time_by_dc_t MergeEnd = end_table(END_MERGE);
-  localparam time_by_dc_t OutEnd = end_table(END_OUT);
+  localparam time_by_dc_t OutFirstStep = out_first_step_table();
   localparam time_by_edge_t OutStep = out_step_table();
   localparam flags_by_dc_t Buffered = buffered_table();
   localparam flag_by_dc_t MergeUFwd = merge_flag_table(1'b0);
@@ -193,6 +123,10 @@ module kl_cnp_sched
 
   if (MinDc < 3 || MaxDc > MAX_RW || MaxDc >= DcValues) begin : g_weight_check
     $error("kl_cnp_sched: row weights must lie in 3 to MAX_RW");
+  end
+
+  if (!fwd_output_held()) begin : g_fwd_hold_check
+    $error("kl_cnp_sched: a row's first output leaves after the forward result is overwritten");
   end
 
   if (Lead < 1) begin : g_lead_check
@@ -260,46 +194,19 @@ module kl_cnp_sched
     return next;
   endfunction
 
-  // Row stores, indexed by pointers that never reach the last of the 2^n entries
-  logic [StoreSlots-1:0] store_valid_q;
-  logic [StoreSlots-1:0] store_valid_d;
-  logic [StoreSlots-1:0] out_taken_q;
-  logic [StoreSlots-1:0] out_taken_d;
-  logic [StoreSlots-1:0][RW_BITS-1:0] store_dc_q;
-  logic [StoreSlots-1:0][RW_BITS-1:0] store_dc_d;
-  time_t [StoreSlots-1:0] age_q;
-  time_t [StoreSlots-1:0] age_d;
-  logic [StoreSlots-1:0][PASS_TAG_BITS-1:0] store_tag_q;
-  kl_cost_t [StoreSlots-1:0] store_offset_q;
-  store_t alloc_ptr_q;
-  store_t alloc_ptr_d;
+  // Row stores
+  logic [STORE_SLOTS-1:0] store_valid;
+  logic [STORE_SLOTS-1:0][RW_BITS-1:0] store_dc;
+  time_t [STORE_SLOTS-1:0] store_age;
+  logic [STORE_SLOTS-1:0][PASS_TAG_BITS-1:0] store_tag_q;
+  kl_cost_t [STORE_SLOTS-1:0] store_offset_q;
   store_t in_ptr_q;
 
-  // Reservation
-  time_t in_busy_q;
-  time_t fwd_busy_q;
-  time_t bwd_busy_q;
-  time_t merge_busy_q;
-  time_t out_busy_q;
-  time_t in_busy_d;
-  time_t fwd_busy_d;
-  time_t bwd_busy_d;
-  time_t merge_busy_d;
-  time_t out_busy_d;
-  logic store_free_idle;
-
-  // Ages at which each unit takes up a store's row, compared a cycle early
-  logic [StoreSlots-1:0] fwd_hit_d;
-  logic [StoreSlots-1:0] bwd_hit_d;
-  logic [StoreSlots-1:0] merge_hit_d;
-  logic [StoreSlots-1:0] out_hit_d;
-  logic [StoreSlots-1:0] fwd_hit_q;
-  logic [StoreSlots-1:0] bwd_hit_q;
-  logic [StoreSlots-1:0] merge_hit_q;
-  logic [StoreSlots-1:0] out_hit_q;
-  logic [DcValues-1:0] fits_d;
-  logic [DcValues-1:0] fits_q;
-  logic accept;
+  // Ages at which each unit takes up a store's row
+  logic [STORE_SLOTS-1:0] fwd_hit;
+  logic [STORE_SLOTS-1:0] bwd_hit;
+  logic [STORE_SLOTS-1:0] merge_hit;
+  logic [STORE_SLOTS-1:0] out_hit;
 
   // Sequencers
   unit_seq_t fwd_q;
@@ -328,7 +235,7 @@ module kl_cnp_sched
   write_back_t bwd_wb_q;
   write_back_t merge_wb_q;
   logic [OUT_BUF_DEPTH-1:0] buf_busy_q;
-  logic [StoreSlots-1:0][DcValues-1:0][OUT_BUF_BITS-1:0] buf_entry_q;
+  logic [STORE_SLOTS-1:0][DcValues-1:0][OUT_BUF_BITS-1:0] buf_entry_q;
   logic [OUT_BUF_DEPTH-1:0] buf_free;
   logic buf_release;
   logic [OUT_BUF_BITS-1:0] merge_entry;
@@ -349,107 +256,31 @@ module kl_cnp_sched
 
   kl_cnp_cmd_t cmd_next;
 
-  // Reservation. Whether a row of each weight would fit is worked out a cycle ahead,
-  // so rsv_ready is one lookup by rsv_dc.
-  assign rsv_ready = fits_q[rsv_dc];
-  assign accept = rsv_valid && rsv_ready;
-
-  function automatic time_t age_after(time_t age);
-    return age == '1 ? age : age + 1'b1;
-  endfunction
-
-  function automatic time_t count_down(time_t count);
-    return count == '0 ? '0 : count - 1'b1;
-  endfunction
-
-  always_comb begin
-    in_busy_d = accept ? InEnd[rsv_dc] : count_down(in_busy_q);
-    fwd_busy_d = accept ? FwdEnd[rsv_dc] : count_down(fwd_busy_q);
-    bwd_busy_d = accept ? BwdEnd[rsv_dc] : count_down(bwd_busy_q);
-    merge_busy_d = accept ? MergeEnd[rsv_dc] : count_down(merge_busy_q);
-    out_busy_d = accept ? OutEnd[rsv_dc] : count_down(out_busy_q);
-
-    // Ages count from 2 in the cycle after the accept, so an age of X + Lead means
-    // that the next cycle is cycle X of the row.
-    store_valid_d = store_valid_q;
-    out_taken_d = out_taken_q;
-    store_dc_d = store_dc_q;
-    alloc_ptr_d = alloc_ptr_q;
-    for (int store = 0; store < StoreSlots; store++) begin
-      age_d[store] = age_after(age_q[store]);
-    end
-    if (out_go) out_taken_d[out_ptr_q] = 1'b1;
-    if (accept) begin
-      store_valid_d[alloc_ptr_q] = 1'b1;
-      out_taken_d[alloc_ptr_q] = 1'b0;
-      store_dc_d[alloc_ptr_q] = rsv_dc;
-      age_d[alloc_ptr_q] = time_t'(2);
-      alloc_ptr_d = store_after(alloc_ptr_q);
-    end
-
-    // A store taken by an accept restarts at an age below every start, and its old
-    // row is past them, so the hits can ignore the accept. The age saturates, so that
-    // a store left idle never reaches a start again.
-    for (int store = 0; store < StoreSlots; store++) begin
-      fwd_hit_d[store]   = age_after(age_q[store]) == FwdGoAge;
-      bwd_hit_d[store]   = age_after(age_q[store]) == BwdGoAge[store_dc_q[store]];
-      merge_hit_d[store] = age_after(age_q[store]) == MergeGoAge[store_dc_q[store]];
-      out_hit_d[store]   = age_after(age_q[store]) == OutGoAge[store_dc_q[store]];
-    end
-
-    // The input port stays busy for a whole row after an accept, so nothing fits in
-    // the next cycle, and the fit is taken from the state as it is without an accept.
-    store_free_idle = !store_valid_q[alloc_ptr_q] ||
-        (age_q[alloc_ptr_q] >= Life[store_dc_q[alloc_ptr_q]] &&
-         (out_taken_q[alloc_ptr_q] || (out_go && out_ptr_q == alloc_ptr_q)));
-    for (int dc = 0; dc < DcValues; dc++) begin
-      fits_d[dc] = !accept && dc >= MinDc && dc <= MaxDc && store_free_idle &&
-          count_down(in_busy_q) <= time_t'(Lead) && count_down(fwd_busy_q) <= FwdFirst &&
-          count_down(bwd_busy_q) <= BwdFirst[dc] && count_down(merge_busy_q) <= MergeFirst[dc] &&
-          count_down(out_busy_q) <= OutFirst[dc];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_busy_q     <= '0;
-      fwd_busy_q    <= '0;
-      bwd_busy_q    <= '0;
-      merge_busy_q  <= '0;
-      out_busy_q    <= '0;
-      fits_q        <= '0;
-      store_valid_q <= '0;
-      out_taken_q   <= '0;
-      store_dc_q    <= '0;
-      age_q         <= '0;
-      alloc_ptr_q   <= '0;
-      fwd_hit_q     <= '0;
-      bwd_hit_q     <= '0;
-      merge_hit_q   <= '0;
-      out_hit_q     <= '0;
-    end else begin
-      in_busy_q     <= in_busy_d;
-      fwd_busy_q    <= fwd_busy_d;
-      bwd_busy_q    <= bwd_busy_d;
-      merge_busy_q  <= merge_busy_d;
-      out_busy_q    <= out_busy_d;
-      fits_q        <= fits_d;
-      store_valid_q <= store_valid_d;
-      out_taken_q   <= out_taken_d;
-      store_dc_q    <= store_dc_d;
-      age_q         <= age_d;
-      alloc_ptr_q   <= alloc_ptr_d;
-      fwd_hit_q     <= fwd_hit_d;
-      bwd_hit_q     <= bwd_hit_d;
-      merge_hit_q   <= merge_hit_d;
-      out_hit_q     <= out_hit_d;
-    end
-  end
+  kl_cnp_rsv #(
+      .Cfg     (Cfg),
+      .Lead    (Lead),
+      .TimeBits(TimeBits)
+  ) u_rsv (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rsv_valid  (rsv_valid),
+      .rsv_dc     (rsv_dc),
+      .rsv_ready  (rsv_ready),
+      .out_go     (out_go),
+      .out_ptr    (out_ptr_q),
+      .store_valid(store_valid),
+      .store_dc   (store_dc),
+      .store_age  (store_age),
+      .fwd_hit    (fwd_hit),
+      .bwd_hit    (bwd_hit),
+      .merge_hit  (merge_hit),
+      .out_hit    (out_hit)
+  );
 
   // Input. The RAM writes of a message take place on its last beat, and their
   // controls are decoded from the beat before it and registered.
   assign in_store = in_ptr_q;
-  assign in_dc = store_dc_q[in_store];
+  assign in_dc = store_dc[in_store];
   assign in_first = in_ctl.valid && in_ctl.beat == '0 && in_ctl.edge_idx == '0;
   assign in_before_last = in_ctl.valid && in_ctl.beat == BEAT_BITS'(MSG_LEN - 2);
   assign in_last = in_ctl.valid && in_ctl.beat == BEAT_BITS'(MSG_LEN - 1);
@@ -492,10 +323,10 @@ module kl_cnp_sched
   assign fwd_target = fwd_done ? store_after(fwd_ptr_q) : fwd_ptr_q;
   assign bwd_target = bwd_done ? store_after(bwd_ptr_q) : bwd_ptr_q;
   assign merge_target = merge_done ? store_after(merge_ptr_q) : merge_ptr_q;
-  assign fwd_go = (!fwd_q.active || fwd_done) && store_valid_q[fwd_target] && fwd_hit_q[fwd_target];
-  assign bwd_go = (!bwd_q.active || bwd_done) && store_valid_q[bwd_target] && bwd_hit_q[bwd_target];
-  assign merge_go = (!merge_q.active || merge_done) && store_valid_q[merge_target] &&
-      merge_hit_q[merge_target];
+  assign fwd_go = (!fwd_q.active || fwd_done) && store_valid[fwd_target] && fwd_hit[fwd_target];
+  assign bwd_go = (!bwd_q.active || bwd_done) && store_valid[bwd_target] && bwd_hit[bwd_target];
+  assign merge_go = (!merge_q.active || merge_done) && store_valid[merge_target] &&
+      merge_hit[merge_target];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -514,7 +345,7 @@ module kl_cnp_sched
         fwd_q <= '{
             active: 1'b1,
             store: fwd_target,
-            dc: store_dc_q[fwd_target],
+            dc: store_dc[fwd_target],
             offset: store_offset_q[fwd_target],
             edge_idx: RW_BITS'(1),
             phase: '0
@@ -527,9 +358,9 @@ module kl_cnp_sched
         bwd_q <= '{
             active: 1'b1,
             store: bwd_target,
-            dc: store_dc_q[bwd_target],
+            dc: store_dc[bwd_target],
             offset: store_offset_q[bwd_target],
-            edge_idx: store_dc_q[bwd_target] - RW_BITS'(2),
+            edge_idx: store_dc[bwd_target] - RW_BITS'(2),
             phase: '0
         };
       end else begin
@@ -540,9 +371,9 @@ module kl_cnp_sched
         merge_q <= '{
             active: 1'b1,
             store: merge_target,
-            dc: store_dc_q[merge_target],
+            dc: store_dc[merge_target],
             offset: store_offset_q[merge_target],
-            edge_idx: store_dc_q[merge_target] - RW_BITS'(2),
+            edge_idx: store_dc[merge_target] - RW_BITS'(2),
             phase: '0
         };
       end else begin
@@ -552,7 +383,7 @@ module kl_cnp_sched
   end
 
   // output sequencer
-  assign out_go   = !out_q.active && store_valid_q[out_ptr_q] && out_hit_q[out_ptr_q];
+  assign out_go   = !out_q.active && store_valid[out_ptr_q] && out_hit[out_ptr_q];
   assign out_next = out_q.active && out_q.wait_count == time_t'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -563,10 +394,10 @@ module kl_cnp_sched
       out_q <= '{
           active: 1'b1,
           store: out_ptr_q,
-          dc: store_dc_q[out_ptr_q],
+          dc: store_dc[out_ptr_q],
           tag: store_tag_q[out_ptr_q],
-          edge_idx: store_dc_q[out_ptr_q] - RW_BITS'(2),
-          wait_count: OutFirstStep[store_dc_q[out_ptr_q]]
+          edge_idx: store_dc[out_ptr_q] - RW_BITS'(2),
+          wait_count: OutFirstStep[store_dc[out_ptr_q]]
       };
     end else if (out_next) begin
       if (out_q.edge_idx == '0) begin
@@ -701,8 +532,8 @@ module kl_cnp_sched
         beat_q <= '{
             valid: 1'b1,
             beat: '0,
-            edge_idx: store_dc_q[out_ptr_q] - 1'b1,
-            dc: store_dc_q[out_ptr_q],
+            edge_idx: store_dc[out_ptr_q] - 1'b1,
+            dc: store_dc[out_ptr_q],
             tag: store_tag_q[out_ptr_q]
         };
       end else if (out_next) begin
@@ -732,24 +563,13 @@ module kl_cnp_sched
 
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept |-> !store_valid_q[alloc_ptr_q] ||
-      (age_q[alloc_ptr_q] > Life[store_dc_q[alloc_ptr_q]] && out_taken_q[alloc_ptr_q]))
-  else $error("kl_cnp_sched: reservation accepted without a free row store");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-    accept |-> rsv_dc >= RW_BITS'(MinDc) && rsv_dc <= RW_BITS'(MaxDc) &&
-      in_busy_q <= time_t'(Lead) && fwd_busy_q <= FwdFirst && bwd_busy_q <= BwdFirst[rsv_dc] &&
-      merge_busy_q <= MergeFirst[rsv_dc] && out_busy_q <= OutFirst[rsv_dc])
-  else $error("kl_cnp_sched: reservation accepted while a unit is busy at the row's times");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-    in_ctl.valid |-> store_valid_q[in_store] && in_ctl.dc == in_dc && in_ctl.edge_idx < in_dc &&
-      age_q[in_store] == time_t'(Lead + 1) + time_t'({in_ctl.edge_idx, in_ctl.beat}))
+    in_ctl.valid |-> store_valid[in_store] && in_ctl.dc == in_dc && in_ctl.edge_idx < in_dc &&
+      store_age[in_store] == time_t'(Lead + 1) + time_t'({in_ctl.edge_idx, in_ctl.beat}))
   else $error("kl_cnp_sched: input beat outside a reserved row's input slot");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    store_valid_q[in_store] && age_q[in_store] > time_t'(Lead) &&
-      age_q[in_store] <= time_t'(Lead) + time_t'({in_dc, BEAT_BITS'(0)}) |-> in_ctl.valid)
+    store_valid[in_store] && store_age[in_store] > time_t'(Lead) &&
+      store_age[in_store] <= time_t'(Lead) + time_t'({in_dc, BEAT_BITS'(0)}) |-> in_ctl.valid)
   else $error("kl_cnp_sched: input beat of a reserved row missing");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -768,22 +588,19 @@ module kl_cnp_sched
   // Every unit must be free and next in line when a row reaches its fixed start
   for (genvar store = 0; store < ROW_STORES; store++) begin : g_store_checks
     assert property (@(posedge clk) disable iff (!rst_n)
-      store_valid_q[store] && age_q[store] == FwdGoAge |-> fwd_go && fwd_target == store)
+      store_valid[store] && fwd_hit[store] |-> fwd_go && fwd_target == store)
     else $error("kl_cnp_sched: forward unit not free at row start");
 
     assert property (@(posedge clk) disable iff (!rst_n)
-      store_valid_q[store] && age_q[store] == BwdGoAge[store_dc_q[store]] |->
-        bwd_go && bwd_target == store)
+      store_valid[store] && bwd_hit[store] |-> bwd_go && bwd_target == store)
     else $error("kl_cnp_sched: backward unit not free at row start");
 
     assert property (@(posedge clk) disable iff (!rst_n)
-      store_valid_q[store] && age_q[store] == MergeGoAge[store_dc_q[store]] |->
-        merge_go && merge_target == store)
+      store_valid[store] && merge_hit[store] |-> merge_go && merge_target == store)
     else $error("kl_cnp_sched: merge unit not free at row start");
 
     assert property (@(posedge clk) disable iff (!rst_n)
-      store_valid_q[store] && !out_taken_q[store] &&
-        age_q[store] == OutGoAge[store_dc_q[store]] |-> out_go && out_ptr_q == store)
+      store_valid[store] && out_hit[store] |-> out_go && out_ptr_q == store)
     else $error("kl_cnp_sched: output port not free at row start");
   end
   /* verilator lint_on SYNCASYNCNET */

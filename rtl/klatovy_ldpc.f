@@ -18,6 +18,7 @@ rtl/kl_vnu.sv
 rtl/kl_perm_scale.sv
 rtl/kl_perm.sv
 rtl/kl_ecn.sv
+rtl/kl_cnp_rsv.sv
 rtl/kl_cnp_sched.sv
 rtl/kl_cnp_proc.sv
 rtl/kl_cnp.sv
