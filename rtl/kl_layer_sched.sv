@@ -57,8 +57,24 @@ module kl_layer_sched
 );
 
   localparam int unsigned SynPipe = 10;
-  localparam kl_out_table_t FirstOut = kl_first_out_table();
-  localparam kl_out_table_t LastOut = kl_last_out_table();
+  localparam int unsigned DcSlots = 1 << RW_BITS;
+  localparam int unsigned LayerSlots = 1 << ROW_BITS;
+
+  typedef kl_cd_t out_by_dc_t[DcSlots];
+
+  // The tables and per-layer arrays are read through copies padded to a power of two,
+  // so that no index can pass their end.
+  function automatic out_by_dc_t pad_by_dc(kl_out_table_t table_out);
+    out_by_dc_t padded;
+    for (int unsigned dc = 0; dc < DcSlots; dc++) begin
+      padded[dc] = '0;
+      if (dc <= MAX_RW) padded[dc] = table_out[dc];
+    end
+    return padded;
+  endfunction
+
+  localparam out_by_dc_t FirstOut = pad_by_dc(kl_first_out_table());
+  localparam out_by_dc_t LastOut = pad_by_dc(kl_last_out_table());
 
   typedef enum logic [2:0] {
     SLOT_IDLE,
@@ -100,6 +116,10 @@ module kl_layer_sched
   logic [DEC_SLOTS-1:0][PASS_BITS-1:0] pass_q;
   logic [DEC_SLOTS-1:0][MAX_MB-1:0] processed_q;
   kl_cd_t [DEC_SLOTS-1:0][MAX_MB-1:0] land_q;
+  kl_cd_t [DEC_SLOTS-1:0][LayerSlots-1:0] land_pad;
+  logic [DEC_SLOTS-1:0][LayerSlots-1:0] processed_pad;
+  logic [DEC_SLOTS-1:0][LayerSlots-1:0][RW_BITS-1:0] row_weight_pad;
+  logic [DEC_SLOTS-1:0][LayerSlots-1:0][ENTRY_BITS-1:0] row_base_pad;
   kl_cd_t [DEC_SLOTS-1:0] decide_q;
   kl_cd_t [DEC_SLOTS-1:0] syn_start_q;
   kl_cd_t [DEC_SLOTS-1:0] syn_busy_q;
@@ -140,12 +160,16 @@ module kl_layer_sched
 
   // candidate pass of each slot
   for (genvar slot = 0; slot < DEC_SLOTS; slot++) begin : g_cand
+    assign row_weight_pad[slot] = (LayerSlots * RW_BITS)'(slot_cfg[slot].row_weight);
+    assign row_base_pad[slot] = (LayerSlots * ENTRY_BITS)'(slot_cfg[slot].row_base);
+    assign land_pad[slot] = (LayerSlots * CD_BITS)'(land_q[slot]);
+    assign processed_pad[slot] = LayerSlots'(processed_q[slot]);
     assign cand_valid[slot] = state_q[slot] == SLOT_RUN && !finish[slot] &&
         iter_q[slot] <= slot_cfg[slot].iter_limit;
     assign cand_last[slot] = {1'b0, layer_q[slot]} == slot_cfg[slot].mb - 1'b1 &&
         {1'b0, pass_q[slot]} == slot_cfg[slot].q - 1'b1;
-    assign cand_dc[slot] = slot_cfg[slot].row_weight[layer_q[slot]];
-    assign cand_base[slot] = slot_cfg[slot].row_base[layer_q[slot]];
+    assign cand_dc[slot] = row_weight_pad[slot][layer_q[slot]];
+    assign cand_base[slot] = row_base_pad[slot][layer_q[slot]];
     assign ready[slot] = cand_valid[slot] && eng_state_q[slot] == ENG_DONE && eng_wait_q[slot] == '0;
     assign eng_index[slot] = cand_base[slot] + ENTRY_BITS'(eng_k_q[slot]);
     assign eng_restart[slot] = slot_loaded[slot] || (issue && issue_pass.slot == DSLOT_BITS'(slot));
@@ -332,7 +356,7 @@ module kl_layer_sched
         if (issued) begin
           processed_q[slot][layer_q[slot]] <= 1'b1;
           land_q[slot][layer_q[slot]] <= later(
-              land_q[slot][layer_q[slot]], CD_BITS'(MSG_WRITE_AT) + LastOut[cand_dc[slot]]
+              land_pad[slot][layer_q[slot]], CD_BITS'(MSG_WRITE_AT) + LastOut[cand_dc[slot]]
           );
           decide_q[slot] <= decide_next;
           if (cand_last[slot]) begin
@@ -372,8 +396,8 @@ module kl_layer_sched
     assign syn_term = excess(syn_busy_q[slot], CD_BITS'(DEC_WRITE_AT) + FirstOut[cand_dc[slot]]);
     assign start_term = cand_last[slot] ? excess(syn_start_q[slot], CD_BITS'(1)) : '0;
     assign first_wait = syn_term > start_term ? syn_term : start_term;
-    assign edge_term = processed_q[slot][eng_other_q[slot]] ? excess(
-        land_q[slot][eng_other_q[slot]],
+    assign edge_term = processed_pad[slot][eng_other_q[slot]] ? excess(
+        land_pad[slot][eng_other_q[slot]],
         CD_BITS'(MSG_READ_AT) + CD_BITS'({eng_fetch_k_q[slot], BEAT_BITS'(0)})
     ) : '0;
 
@@ -511,6 +535,16 @@ module kl_layer_sched
     );
 
   for (genvar slot = 0; slot < DEC_SLOTS; slot++) begin : g_check
+    // the padded entries are never read
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state_q[slot] == SLOT_RUN |-> {1'b0, layer_q[slot]} < slot_cfg[slot].mb &&
+        slot_cfg[slot].mb <= (ROW_BITS + 1)'(MAX_MB) && cand_dc[slot] <= RW_BITS'(MAX_RW))
+    else $error("kl_layer_sched: layer %0d of slot %0d outside the code", layer_q[slot], slot);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        eng_fetch_q[slot] |-> eng_other_q[slot] < ROW_BITS'(MAX_MB))
+    else $error("kl_layer_sched: slot %0d links to layer %0d", slot, eng_other_q[slot]);
+
     assert property (@(posedge clk) disable iff (!rst_n) syn_done[slot] |-> syn_busy_q[slot] > CD_BITS'(1))
     else $error("kl_layer_sched: syndrome of slot %0d finished later than planned", slot);
 
