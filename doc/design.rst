@@ -417,27 +417,58 @@ inputs ``m_1`` to ``m_(dc-2)`` for the backward chain, and the merge RAM keeps
 the forward results ``f_0`` to ``f_(dc-3)`` for the merges. Each is 30 words of
 224 bits, enough for three rows in flight, and sits behind the 1R1W wrapper.
 A two-entry FIFO feeds the forward unit straight from the input, a register
-holds ``m_(dc-1)``, and a two-entry buffer holds finished outputs until their
-slot. Each ECN loads its operands one cycle before its scheduled start, and
-the last input beat is taken straight from the port, so a result can leave in
-the cycle the schedule says it is ready.
+holds ``m_(dc-1)``, and a two-entry buffer holds merge results and ``b_1``
+until their output slot. Each ECN loads its operands one cycle before its
+scheduled start, and the last input beat is taken straight from the port, so a
+result can leave in the cycle the schedule says it is ready.
 
 The pop and replace loop is the critical path of the block. Each bubble keeps
 the cost of its current candidate and of the one after it, computed a cycle
 ahead, so the loop is a 4-way compare and a select.
 
-The row's outputs leave in descending edge order on 16-cycle boundaries. With
-cycle 0 the first input beat of a row, output k starts at
-``kl_cnp_out_start(dc, k)`` (kl_pkg), which follows from the ECN schedule:
-forward result ``f_k`` is ready at ``32 + 19k``, backward result ``b_k`` at
-``16 dc + 19 (dc - 1 - k)``, each merge starts when its operands and the merge
-unit are free, and an output starts on the first 16-cycle boundary after its
-result is ready and after the previous output. For row weight 4 the outputs
-start at 80, 96, 112 and 128 for edges 3, 2, 1 and 0.
+With cycle 0 the first input beat of a row, the results are ready at these
+times:
+
+* forward result ``f_k`` at ``32 + 19k``, and ``f_(dc-2)`` is output dc-1;
+* backward result ``b_k`` at ``16 dc + 19 (dc - 1 - k)``, and ``b_1`` is
+  output 0;
+* merge k (output k, for k = dc-2 down to 1) starts when ``f_(k-1)``,
+  ``b_(k+1)`` and the merge unit are all ready, and ends 19 cycles later.
+
+The outputs leave back to back in descending edge order, each on a 16-cycle
+boundary. Output 0 takes the first boundary at which every output k is ready
+16k cycles before it, and output k starts 16k cycles before output 0. The
+function ``kl_cnp_out_start(dc, k)`` in kl_pkg gives these times, and every
+unit that needs them reads it there.
+
+=========  ==================  ===================  =================
+Weight     Outputs start       Last output ends     Output port busy
+=========  ==================  ===================  =================
+3          64, 80, 96          112                  48 cycles
+4          80 to 128           144                  64 cycles
+12         240 to 416          432                  192 cycles
+=========  ==================  ===================  =================
+
+Because the merges finish every 19 cycles and the port takes a message every
+16, a merge result can wait up to 37 cycles (weight 11) for its slot. It waits
+in the output buffer, whose entry is picked when the result is written and
+freed when the output is loaded. The first output always leaves straight from
+the forward unit's result register. The scheduler checks at elaboration that it
+leaves before the next row's first forward result can overwrite that register.
+
+Every row of weight dc therefore uses the input, each ECN unit and the output
+port for at most 16 dc cycles, and rows of one weight can enter every 16 dc
+cycles. A weight-12 row keeps each ECN unit busy for 10 operations of 19
+cycles (190) against 192 input cycles. A row holds its store until its last
+output has left (432 cycles at weight 12), so three stores cover rows 192
+cycles apart.
 
 The scheduler reserves the CNP for a pass one fixed lead time before the
-pass's first input beat. The CNP accepts the reservation only when a row store
-is free and its three ECN units and its output port will be free at the times
-the new row needs them under this schedule. A row that follows a row of a
-different weight is therefore delayed at issue rather than inside the CNP, and
-every output keeps its fixed time and so its RAM time slot.
+pass's first input beat. The reservation table (kl_cnp_rsv) accepts the
+reservation only when a row store is free and its three ECN units and its
+output port will be free at the times the new row needs them under this
+schedule. A row that follows a row of a different weight is therefore delayed
+at issue rather than inside the CNP, and every output keeps its fixed time and
+so its RAM time slot. The table counts each store's age from its accept. When
+the age reaches a unit's start time for that weight, the unit's sequencer in
+kl_cnp_sched takes up the row and drives the unit's commands to all 16 lanes.
