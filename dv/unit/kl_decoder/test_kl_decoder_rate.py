@@ -1,0 +1,76 @@
+# Cycles per frame of the decoder core at six iterations, for the weight-12 and the weight-6 code
+import json
+import os
+from pathlib import Path
+
+import cocotb
+import numpy as np
+import pytest
+
+import kl_sim
+from test_kl_decoder import CLK_NS, Job, check_results, model_results, noise_llrs, seed, setup
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[2]
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build" / "dv")) / "kl_decoder"
+SOURCES = ["rtl/kl_decoder.f"]
+
+FRAMES = 10
+ITERATIONS = 6
+ROW_CYCLES = 16
+
+
+async def measure(dut, env, codes, index, frames, rng):
+    """Run noise frames, which never converge, back to back and return the steady-state
+    cycles per frame, from the second frame's end to the last one's."""
+    code = codes[index]
+    name = code.name
+    env.most_running = 0
+    jobs = [Job(index, code, llr, ITERATIONS, 30) for llr in noise_llrs(code, frames, rng)]
+    model_results(jobs)
+    assert all(job.expected["iters"] == ITERATIONS for job in jobs)
+    await env.run_jobs(jobs, 200_000)
+    check_results(jobs, dut._log)
+    assert env.most_running >= 2, "the two decoder slots never held frames at the same time"
+    done = sorted(job.done_at for job in jobs)
+    steady = (done[-1] - done[1]) / (frames - 2)
+
+    # every row pass holds the CNP input for 16 cycles an edge, so no two frames can beat this
+    row_cycles = sum(ROW_CYCLES * sum(1 for row, _, _, _ in code.entries if row == r) for r in range(code.mb))
+    floor = row_cycles * (code.z // 16) * ITERATIONS
+    dut._log.info("%s, %d iterations: %.0f cycles per frame, CNP input floor %d", name, ITERATIONS, steady, floor)
+    assert steady >= floor, f"{steady:.0f} cycles per frame is below the CNP input floor of {floor}"
+    return steady
+
+
+@cocotb.test(timeout_time=400_000 * CLK_NS, timeout_unit="ns")
+async def cycles_per_frame(dut):
+    """n384_r56 (Z = 16, row weight 12) and n192_r12 one after the other, each with two frames in flight."""
+    env, codes = await setup(dut, ["n384_r56", "n192_r12"])
+    rng = np.random.default_rng(seed() + 11)
+    figures = {}
+    for index, code in codes.items():
+        figures[code.name] = await measure(dut, env, codes, index, FRAMES, rng)
+    Path(os.environ["KL_RATE_OUT"]).write_text(json.dumps(figures))
+    assert figures["n192_r12"] <= 3600, f"n192_r12: {figures['n192_r12']:.0f} cycles per frame, the target is 3600"
+
+
+@pytest.mark.unit
+def test_kl_decoder_rate():
+    out = BUILD / "rate" / "rate.json"
+    out.parent.mkdir(parents=True, exist_ok=True)
+    out.unlink(missing_ok=True)
+    kl_sim.run_cocotb(
+        toplevel="kl_decoder",
+        sources=SOURCES,
+        test_module="test_kl_decoder_rate",
+        test_dir=HERE,
+        build_dir=BUILD / "rate",
+        seed=7,
+        testcase="cycles_per_frame",
+        timeout_s=3000,
+        extra_env={"KL_RATE_OUT": str(out)},
+    )
+    figures = json.loads(out.read_text())
+    for name, cycles in figures.items():
+        print(f"{name}: {cycles:.0f} cycles per frame at {ITERATIONS} iterations")
