@@ -20,7 +20,7 @@ from test_kl_cnp import (  # noqa: F401
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
 BUILD = Path(os.environ.get("KL_BUILD", REPO / "build")) / "dv" / "kl_cnp_props"
-SOURCES = ["rtl/kl_cnp.f", "formal/kl_cnp_sched_props.sv"]
+SOURCES = ["rtl/kl_cnp.f", "formal/kl_cnp_sched_props.sv", "formal/kl_cnp_sched_lemmas.sv"]
 
 
 @pytest.mark.unit
