@@ -1,8 +1,8 @@
 // LLR fetch of the receive path. The byte stream runs through buffer positions
 // k0, k0 + 1 and on, wrapping at L, so we cut it at word ends and at the wrap
-// and add each piece into one staging word under a lane mask. A two-beat window
-// holds the bytes not yet placed. The fill waits until the commit stage has read
-// the previous job out of the staging buffer.
+// and add each piece into one staging word under a lane mask. A ring of two
+// beats holds the bytes not yet placed. The fill waits until the commit stage has
+// read the previous job out of the staging buffer.
 module kl_ratematch_rx
   import kl_pkg::*;
 #(
@@ -70,8 +70,8 @@ module kl_ratematch_rx
   logic [1:0][DATA_BITS-1:0] window_q;
   logic [1:0][CountBits-1:0] window_count_q;
   logic [1:0] window_valid_q;
-  logic [1:0][DATA_BITS-1:0] window_next;
-  logic [1:0][CountBits-1:0] window_count_next;
+  logic read_slot_q;
+  logic write_slot_q;
   logic [LaneBits-1:0] head_q;
   logic [StageWordBits-1:0] word_q;
   logic [LaneBits-1:0] lane_q;
@@ -98,6 +98,10 @@ module kl_ratematch_rx
   assign abort_hit = abort.valid && abort.job == job_q.job && state_q != IDLE;
 
   // next piece
+  logic oldest_valid;
+  logic behind_valid;
+  logic [CountBits-1:0] oldest_count;
+  logic [CountBits-1:0] behind_count;
   logic [CountBits:0] avail;
   logic [LaneBits:0] room_q;
   logic [LaneBits:0] next_room;
@@ -105,56 +109,50 @@ module kl_ratematch_rx
   logic emit;
   logic shift;
   logic [CountBits:0] head_after;
-  logic [1:0] held_after;
   logic take;
   logic start_fill;
   logic fill_done;
 
-  assign avail = (window_valid_q[0] ? (CountBits + 1)'(window_count_q[0]) - (CountBits + 1)'(head_q) : '0)
-      + (window_valid_q[1] ? (CountBits + 1)'(window_count_q[1]) : '0);
+  assign oldest_valid = window_valid_q[read_slot_q];
+  assign behind_valid = window_valid_q[!read_slot_q];
+  assign oldest_count = window_count_q[read_slot_q];
+  assign behind_count = window_count_q[!read_slot_q];
+  assign avail = (oldest_valid ? (CountBits + 1)'(oldest_count) - (CountBits + 1)'(head_q) : '0)
+      + (behind_valid ? (CountBits + 1)'(behind_count) : '0);
   // the lanes left in the current word are kept in a register, off the emit path
   assign need = left_q < E_BITS'(room_q) ? (LaneBits + 1)'(left_q) : room_q;
   assign next_room = word_q + 1'b1 == last_word_q ? last_lanes_q : (LaneBits + 1)'(LANES);
   assign emit = state_q == FILL && !failed_q && left_q != '0 && avail >= (CountBits + 1)'(need);
   assign head_after = (CountBits + 1)'(head_q) + (CountBits + 1)'(need);
-  assign shift = emit && window_valid_q[0] && head_after >= (CountBits + 1)'(window_count_q[0]);
-  assign held_after = 2'(window_valid_q[0]) + 2'(window_valid_q[1]) - 2'(shift);
+  assign shift = emit && oldest_valid && head_after >= (CountBits + 1)'(oldest_count);
 
-  assign llr_rd_data_ready = state_q == FILL && !stream_done_q && held_after < 2'd2;
+  // A beat is taken only into a slot that is already empty, never into one that
+  // this cycle's piece frees. This keeps ready off the piece decision, at the cost
+  // of one idle cycle per beat while the stream is not aligned to the lanes.
+  assign llr_rd_data_ready = state_q == FILL && !stream_done_q && !window_valid_q[write_slot_q];
   assign take = llr_rd_data_valid && llr_rd_data_ready;
   assign start_fill = state_q == WAIT && !stage_busy && stage_idle;
   assign fill_done = state_q == FILL && stream_done_q && (failed_q || left_q == '0)
       && !piece_valid_q && stage_idle;
 
-  // the window is shifted as one flat vector, because Verilator 5.052 gets the
-  // shift of the two-dimensional array wrong
+  // the two beats are joined into one flat vector before the byte shift,
+  // because Verilator 5.052 gets the shift of the two-dimensional array wrong
   logic [2*DATA_BITS-1:0] window_flat;
 
-  assign window_flat = window_q;
+  assign window_flat = read_slot_q ? {window_q[0], window_q[1]} : {window_q[1], window_q[0]};
 
+  // The piece registers load on every fill cycle and not on emit, so emit only
+  // drives the few control registers. piece_valid_q marks the cycles that count.
   always_ff @(posedge clk) begin
-    if (emit) begin
+    if (state_q == FILL) begin
       piece_q <= DATA_BITS'(window_flat >> (8 * head_q));
       piece_word_q <= word_q;
       piece_lane_q <= lane_q;
       piece_need_q <= need;
     end
-
-    window_q <= window_next;
-    window_count_q <= window_count_next;
-  end
-
-  // window: drop the used beat, then take the new one behind what is left
-  always_comb begin
-    window_next = window_q;
-    window_count_next = window_count_q;
-    if (shift) begin
-      window_next[0] = window_q[1];
-      window_count_next[0] = window_count_q[1];
-    end
     if (take) begin
-      window_next[held_after[0]] = llr_rd_data.data;
-      window_count_next[held_after[0]] = llr_rd_data.count;
+      window_q[write_slot_q] <= llr_rd_data.data;
+      window_count_q[write_slot_q] <= llr_rd_data.count;
     end
   end
 
@@ -171,6 +169,8 @@ module kl_ratematch_rx
       start_word_q <= '0;
       start_lane_q <= '0;
       window_valid_q <= '0;
+      read_slot_q <= 1'b0;
+      write_slot_q <= 1'b0;
       head_q <= '0;
       word_q <= '0;
       lane_q <= '0;
@@ -205,6 +205,8 @@ module kl_ratematch_rx
           if (start_fill) begin
             state_q <= FILL;
             window_valid_q <= '0;
+            read_slot_q <= 1'b0;
+            write_slot_q <= 1'b0;
             head_q <= '0;
             word_q <= start_word_q;
             lane_q <= start_lane_q;
@@ -215,7 +217,7 @@ module kl_ratematch_rx
         end
         FILL: begin
           if (emit) begin
-            head_q <= LaneBits'(shift ? head_after - (CountBits + 1)'(window_count_q[0]) : head_after);
+            head_q <= LaneBits'(shift ? head_after - (CountBits + 1)'(oldest_count) : head_after);
             left_q <= left_q - E_BITS'(need);
             if (need == room_q) begin
               lane_q <= '0;
@@ -227,13 +229,16 @@ module kl_ratematch_rx
             end
           end
           if (shift) begin
-            window_valid_q <= {1'b0, window_valid_q[1]};
+            window_valid_q[read_slot_q] <= 1'b0;
+            read_slot_q <= !read_slot_q;
           end
           if (take) begin
-            window_valid_q[held_after[0]] <= !llr_rd_data.err;
             stream_done_q <= llr_rd_data.last;
             if (llr_rd_data.err) begin
               failed_q <= 1'b1;
+            end else begin
+              window_valid_q[write_slot_q] <= 1'b1;
+              write_slot_q <= !write_slot_q;
             end
           end
           if (fill_done) begin
@@ -315,6 +320,9 @@ module kl_ratematch_rx
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == FILL && stream_done_q && !failed_q && left_q != '0 |-> avail >= (CountBits + 1)'(need))
   else $error("kl_ratematch_rx: the LLR stream ended %0d bytes short", left_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) behind_valid |-> oldest_valid)
+  else $error("kl_ratematch_rx: the window holds a beat behind an empty slot");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       fetched_valid && !fetched_ready |=> fetched_valid && $stable(
