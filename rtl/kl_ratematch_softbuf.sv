@@ -150,7 +150,7 @@ module kl_ratematch_softbuf
   // combine
   logic read_last;
   logic combine_done;
-  logic [Width-1:0] old_word;
+  logic [2**PartBits-1:0][PartWidth-1:0] old_parts;
   logic [PartWidth-1:0] old_part;
   logic [PartWidth-1:0] new_part;
 
@@ -158,8 +158,10 @@ module kl_ratematch_softbuf
   assign combine_done = state_q == COMBINE && !reading_q && !part_valid_q && !assembled_full_q;
   assign stage_rd_en = state_q == COMBINE && reading_q;
   assign stage_rd_word = stage_word_q;
-  assign old_word = ram_rdata;
-  assign old_part = old_word[part_index_q*PartWidth+:PartWidth];
+  // the slot word is padded with zeros to a power of two of parts, so the part
+  // index can never pass its end
+  assign old_parts = (2 ** PartBits * PartWidth)'(ram_rdata);
+  assign old_part = old_parts[part_index_q];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_add
     kl_llr_t old_llr;
@@ -482,6 +484,10 @@ module kl_ratematch_softbuf
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == COMBINE && assembled_full_q |-> !(reading_q && part_q == '0 && merge_q))
   else $error("kl_ratematch_softbuf: slot read and write in the same cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      part_valid_q |-> {1'b0, part_index_q} < (PartBits + 1)'(Parts))
+  else $error("kl_ratematch_softbuf: staging part %0d out of range", part_index_q);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == SETUP |-> code_q.valid && int'(code_q.buf_len) == GF_BITS * (int'(code_q.nb) * int'(code_q.z)

@@ -30,6 +30,7 @@ module kl_ratematch_staging
   typedef logic signed [SumBits-1:0] sum_t;
 
   logic [Words-1:0] written_q;
+  logic [2**WordBits-1:0] written_padded;
   logic read_written_q;
 
   logic s1_valid_q;
@@ -60,6 +61,10 @@ module kl_ratematch_staging
       .wr_data(s2_llr_q)
   );
 
+  // Valid bits are read through a copy padded with zeros to the whole index range,
+  // so every index is in range and a word past the end reads as unwritten.
+  assign written_padded = (2 ** WordBits)'(written_q);
+
   // read, add, write back
   // The fill comes back to a word one buffer lap later at the earliest, and a lap
   // is at least 13 words, so the write-back has landed and nothing is forwarded.
@@ -88,14 +93,14 @@ module kl_ratematch_staging
       s1_word_q <= add_word;
       s1_mask_q <= add_mask;
       s1_llr_q <= add_llr;
-      s1_written_q <= written_q[add_word];
+      s1_written_q <= written_padded[add_word];
     end
     if (s1_valid_q) begin
       s2_word_q <= s1_word_q;
       s2_llr_q  <= new_llr;
     end
     if (rd_en) begin
-      read_written_q <= written_q[rd_word];
+      read_written_q <= written_padded[rd_word];
     end
   end
 
@@ -133,6 +138,10 @@ module kl_ratematch_staging
   assert property (@(posedge clk) disable iff (!rst_n)
       add_valid |-> {1'b0, add_word} < (WordBits + 1)'(Words))
   else $error("kl_ratematch_staging: word %0d out of range", add_word);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_en |-> {1'b0, rd_word} < (WordBits + 1)'(Words))
+  else $error("kl_ratematch_staging: read of word %0d out of range", rd_word);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
