@@ -38,11 +38,6 @@ module kl_ratematch_tx
   localparam int unsigned LaneBits = $clog2(LANES);
   localparam int unsigned SymBits = SYM_IDX_BITS + 1;
   localparam int unsigned PieceBits = LANES * GF_BITS;
-  localparam int unsigned Unit = 32;
-  localparam int unsigned PieceUnits = PieceBits / Unit;
-  localparam int unsigned BeatUnits = DATA_BITS / Unit;
-  localparam int unsigned AccBits = DATA_BITS + PieceBits;
-  localparam int unsigned FillBits = $clog2(AccBits / Unit + 1);
   localparam int unsigned BeatCountBits = E_BITS - $clog2(DATA_BITS) + 1;
   localparam int unsigned PendingDepth = 2;
   // 2731 / 2^14 is 1/6 closely enough for every k0 below 4096
@@ -66,10 +61,6 @@ module kl_ratematch_tx
     kl_job_t job;
     logic    wait_write;
   } pending_t;
-
-  if (PieceBits % Unit != 0 || DATA_BITS % Unit != 0) begin : g_unit_check
-    $error("kl_ratematch_tx: pieces and beats must be whole 32-bit units");
-  end
 
   state_t state_q;
   /* verilator lint_off UNUSEDSIGNAL */  // err only matters at the header
@@ -98,8 +89,8 @@ module kl_ratematch_tx
   kl_sym_t [LANES-1:0] low_q;
 
   // packing
-  logic [AccBits-1:0] acc_q;
-  logic [FillBits-1:0] fill_q;
+  logic [DATA_BITS-1:0] packed_beat;
+  logic packed_valid;
   kl_dma_wdata_t out_beat;
   logic out_empty;
   logic out_full;
@@ -288,19 +279,35 @@ module kl_ratematch_tx
   assign piece   = PieceBits'(symbols >> bit_q);
 
   // packing into beats
-  logic [FillBits-1:0] fill_after_pop;
   logic final_beat;
   logic out_free;
+  logic push_ready;
+  logic form;
+
+  // a formed piece waits in its own register, off the path from the banks to the packing
+  kl_pack_bytes #(
+      .Cfg      (Cfg),
+      .PieceBits(PieceBits),
+      .BeatBits (DATA_BITS)
+  ) u_pack (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (state_q == SETUP),
+      .piece_valid(piece_valid_q),
+      .piece_ready(push_ready),
+      .piece      (piece_q),
+      .flush      (state_q == IDLE && !piece_valid_q),
+      .beat_valid (packed_valid),
+      .beat_ready (out_free && beats_left_q != '0),
+      .beat       (packed_beat)
+  );
 
   assign final_beat = beats_left_q == BeatCountBits'(1);
   // two beats of output room, so a beat leaves without waiting on the DMA's ready
   assign out_free = !out_full;
-  assign pop = out_free && beats_left_q != '0
-      && (fill_q >= FillBits'(BeatUnits) || (state_q == IDLE && !piece_valid_q && fill_q != '0));
-  assign fill_after_pop = pop ? (fill_q >= FillBits'(BeatUnits) ? fill_q - FillBits'(BeatUnits) : '0)
-      : fill_q;
-  // a formed piece waits in its own register, off the path from the banks to the packing
-  assign push = piece_valid_q && fill_q <= FillBits'(BeatUnits);
+  assign pop = packed_valid && out_free && beats_left_q != '0;
+  assign push = piece_valid_q && push_ready;
+  assign form = state_q == SEND_FORM && form_ok;
   assign form_ok = !piece_valid_q || push;
   assign done = beats_left_q == '0 && out_empty && !piece_valid_q;
 
@@ -313,14 +320,7 @@ module kl_ratematch_tx
     end
     u_high_q <= (state_q == SEND_FORM && form_ok ? u_next_q : u_q) + sym_idx_t'(LANES);
     u_next_q <= u_next;
-    // bits above the fill level stay 0, so a piece is simply ORed in
-    if (state_q == SETUP) begin
-      acc_q <= '0;
-    end else if (pop || push) begin
-      acc_q <= (pop ? acc_q >> DATA_BITS : acc_q)
-          | (push ? AccBits'(piece_q) << (Unit * int'(fill_after_pop)) : '0);
-    end
-    if (state_q == SEND_FORM && form_ok) begin
+    if (form) begin
       piece_q <= piece;
     end
     if (hdr_fire) begin
@@ -354,7 +354,6 @@ module kl_ratematch_tx
       beats_left_q <= '0;
       last_mask_q <= '0;
       more_q <= 1'b0;
-      fill_q <= '0;
     end else begin
       if (enc_wr_req_ready) begin
         req_valid_q <= 1'b0;
@@ -362,7 +361,6 @@ module kl_ratematch_tx
       if (pop) begin
         beats_left_q <= beats_left_q - 1'b1;
       end
-      fill_q <= fill_after_pop + (push ? FillBits'(PieceUnits) : '0);
       if (state_q == SEND_FORM && form_ok) begin
         piece_valid_q <= 1'b1;
       end else if (push) begin
@@ -382,7 +380,6 @@ module kl_ratematch_tx
           load_turn_q <= code_q.punct[LaneBits-1:0];
           load_base_q <= -BankBits'(code_q.punct >> LaneBits);
           load_keep_q <= first_keep;
-          fill_q <= '0;
           punct_q <= sym_idx_t'(code_q.punct);
           short_end_q <= (sym_idx_t'(code_q.nb) - sym_idx_t'(code_q.mb)) * sym_idx_t'(code_q.z)
               - sym_idx_t'(code_q.shorten);
@@ -449,7 +446,7 @@ module kl_ratematch_tx
   end
 
   assign enc_wr_req_valid = req_valid_q;
-  assign out_beat.data = final_beat ? acc_q[DATA_BITS-1:0] & last_mask_q : acc_q[DATA_BITS-1:0];
+  assign out_beat.data = final_beat ? packed_beat & last_mask_q : packed_beat;
   assign out_beat.last = final_beat;
 
   kl_dma_fifo #(

@@ -32,11 +32,6 @@ module kl_unload
 );
 
   localparam int unsigned PieceBits = LANES * GF_BITS;
-  localparam int unsigned Unit = 32;
-  localparam int unsigned PieceUnits = PieceBits / Unit;
-  localparam int unsigned BeatUnits = DATA_BITS / Unit;
-  localparam int unsigned AccBits = DATA_BITS + PieceBits;
-  localparam int unsigned FillBits = $clog2(AccBits / Unit + 1);
   localparam int unsigned LaneBits = $clog2(LANES);
   localparam int unsigned BitCount = SYM_IDX_BITS + 3;
   localparam int unsigned BeatCountBits = BitCount - $clog2(DATA_BITS) + 1;
@@ -47,10 +42,6 @@ module kl_unload
     req_t request;
     logic wait_write;
   } pending_t;
-
-  if (PieceBits % Unit != 0 || DATA_BITS % Unit != 0) begin : g_unit_check
-    $error("kl_unload: pieces and beats must be whole 32-bit units");
-  end
 
   // request intake
   logic active_q;
@@ -94,23 +85,24 @@ module kl_unload
   );
 
   // symbols to packed bits, those past info_syms cleared
-  logic [FillBits-1:0] fill_q;
-  logic [AccBits-1:0] acc_q;
   logic out_valid_q;
   kl_dma_wdata_t out_q;
   logic take;
   logic pop;
   logic final_beat;
-  logic [FillBits-1:0] fill_after_pop;
+  logic in_open;
+  logic piece_ready;
+  logic out_open;
+  logic packed_valid;
+  logic [DATA_BITS-1:0] packed_beat;
   logic [PieceBits-1:0] piece;
 
-  assign unload_data_ready = active_q && in_left_q != '0 && fill_q <= FillBits'(BeatUnits);
+  assign in_open = active_q && in_left_q != '0;
+  assign out_open = (!out_valid_q || wr_data_ready) && out_left_q != '0;
+  assign unload_data_ready = in_open && piece_ready;
   assign take = unload_data_valid && unload_data_ready;
   assign final_beat = out_left_q == BeatCountBits'(1);
-  assign pop = (!out_valid_q || wr_data_ready) && out_left_q != '0
-      && (fill_q >= FillBits'(BeatUnits) || (in_left_q == '0 && fill_q != '0));
-  assign fill_after_pop = pop ? (fill_q >= FillBits'(BeatUnits) ? fill_q - FillBits'(BeatUnits) : '0)
-      : fill_q;
+  assign pop = packed_valid && out_open;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [SYM_IDX_BITS:0] symbol;
@@ -120,17 +112,29 @@ module kl_unload
         ? unload_data.sym[lane] : '0;
   end
 
-  // bits above the fill level stay 0, so a piece is simply ORed in
+  kl_pack_bytes #(
+      .Cfg      (Cfg),
+      .PieceBits(PieceBits),
+      .BeatBits (DATA_BITS)
+  ) u_pack (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (req_fire),
+      .piece_valid(unload_data_valid && in_open),
+      .piece_ready(piece_ready),
+      .piece      (piece),
+      .flush      (in_left_q == '0),
+      .beat_valid (packed_valid),
+      .beat_ready (out_open),
+      .beat       (packed_beat)
+  );
+
   always_ff @(posedge clk) begin
     if (req_fire) begin
       req_q <= unload_req;
-      acc_q <= '0;
-    end else if (pop || take) begin
-      acc_q <= (pop ? acc_q >> DATA_BITS : acc_q)
-          | (take ? AccBits'(piece) << (Unit * int'(fill_after_pop)) : '0);
     end
     if (pop) begin
-      out_q.data <= acc_q[DATA_BITS-1:0];
+      out_q.data <= packed_beat;
       out_q.last <= final_beat;
     end
   end
@@ -142,7 +146,6 @@ module kl_unload
       in_left_q <= '0;
       in_beat_q <= '0;
       out_left_q <= '0;
-      fill_q <= '0;
       out_valid_q <= 1'b0;
     end else begin
       if (wr_req_ready) begin
@@ -155,7 +158,6 @@ module kl_unload
         out_valid_q <= 1'b1;
         out_left_q  <= out_left_q - 1'b1;
       end
-      fill_q <= fill_after_pop + (take ? FillBits'(PieceUnits) : '0);
       if (take) begin
         in_left_q <= in_left_q - 1'b1;
         in_beat_q <= in_beat_q + 1'b1;
@@ -171,7 +173,6 @@ module kl_unload
             >> LaneBits);
         in_beat_q <= '0;
         out_left_q <= BeatCountBits'((bit_count + BitCount'(DATA_BITS - 1)) >> $clog2(DATA_BITS));
-        fill_q <= '0;
       end
     end
   end

@@ -37,6 +37,7 @@ rtl/kl_dma_rd.sv
 rtl/kl_dma_wr_port.sv
 rtl/kl_dma_wr.sv
 rtl/kl_dma.sv
+rtl/kl_pack_bytes.sv
 rtl/kl_ratematch_staging.sv
 rtl/kl_ratematch_rx.sv
 rtl/kl_ratematch_softbuf.sv
