@@ -66,13 +66,15 @@ module kl_ratematch_rx
   logic [StageWordBits-1:0] start_word_q;
   logic [LaneBits-1:0] start_lane_q;
 
-  // byte window and write position
+  // byte window, a ring of two beats
   logic [1:0][DATA_BITS-1:0] window_q;
   logic [1:0][CountBits-1:0] window_count_q;
   logic [1:0] window_valid_q;
   logic read_slot_q;
   logic write_slot_q;
   logic [LaneBits-1:0] head_q;
+
+  // write position in the staging buffer
   logic [StageWordBits-1:0] word_q;
   logic [LaneBits-1:0] lane_q;
   logic [E_BITS-1:0] left_q;
