@@ -8,6 +8,7 @@ import cocotb
 import numpy as np
 import pytest
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, Timer
 
 import kl_sim
@@ -122,25 +123,22 @@ class Bench:
         self.failures = []
         self.cycle = 0
         self.load_cycles = []
-        dut.codes.value = sum(pack_code(code) << (CODE.width * index) for index, code in enumerate(table))
+        # Inputs are written at once and not at the end of the time step, because on
+        # Verilator the first evaluation would otherwise see their random start values.
+        dut.rst_n.value = Immediate(1)
+        dut.clk.value = Immediate(0)
+        dut.codes.value = Immediate(sum(pack_code(code) << (CODE.width * index) for index, code in enumerate(table)))
         for name in ("load_req_valid", "load_rsp_ready", "llr_rd_req_ready", "llr_rd_data_valid", "cw_hdr_valid",
-                     "cw_data_valid", "enc_wr_req_ready", "enc_wr_data_ready", "enc_wr_rsp_valid", "enc_rsp_ready"):
-            getattr(dut, name).value = 0
-        dut.slot_inv.value = 0
-        dut.abort.value = 0
-        dut.load_req.value = 0
-        dut.llr_rd_data.value = 0
-        dut.cw_hdr.value = 0
-        dut.cw_data.value = 0
-        dut.enc_wr_rsp.value = 0
+                     "cw_data_valid", "enc_wr_req_ready", "enc_wr_data_ready", "enc_wr_rsp_valid", "enc_rsp_ready",
+                     "slot_inv", "abort", "load_req", "llr_rd_data", "cw_hdr", "cw_data", "enc_wr_rsp"):
+            getattr(dut, name).value = Immediate(0)
 
     async def start(self):
-        # the clock starts low, and a falling reset before its first edge clears the random start state
-        cocotb.start_soon(Clock(self.dut.clk, CLK_NS, unit="ns").start(start_high=False))
-        self.dut.rst_n.value = 1
+        # reset falls at 1 ns, before the first clock edge, and clears the random start state
         await Timer(1, "ns")
         self.dut.rst_n.value = 0
         await Timer(1, "ns")
+        cocotb.start_soon(Clock(self.dut.clk, CLK_NS, unit="ns").start(start_high=False))
         for _ in range(4):
             await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
@@ -676,9 +674,6 @@ def run(name, sim=None, testcase=None):
         build_dir=BUILD / name,
         seed=21,
         sim=sim,
-        # Verilator starts its clock at a random level, and a high one is an edge at time 0 that
-        # the checks of registers see before any reset
-        random_init=sim != "verilator",
         testcase=testcase,
         timeout_s=3000,
     )

@@ -7,6 +7,7 @@ from pathlib import Path
 import cocotb
 import pytest
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, Timer
 
 import kl_sim
@@ -65,17 +66,19 @@ class Bench:
         self.unanswered = deque()
         self.responses = deque()
         self.failures = []
-        for name in ("unload_req_valid", "unload_data_valid", "wr_req_ready", "wr_data_ready", "wr_rsp_valid",
-                     "dec_rsp_ready", "unload_req", "unload_data", "wr_rsp"):
-            getattr(dut, name).value = 0
+        # Inputs are written at once and not at the end of the time step, because on
+        # Verilator the first evaluation would otherwise see their random start values.
+        dut.rst_n.value = Immediate(1)
+        for name in ("clk", "unload_req_valid", "unload_data_valid", "wr_req_ready", "wr_data_ready",
+                     "wr_rsp_valid", "dec_rsp_ready", "unload_req", "unload_data", "wr_rsp"):
+            getattr(dut, name).value = Immediate(0)
 
     async def start(self):
-        # the clock starts low, and a falling reset before its first edge clears the random start state
-        cocotb.start_soon(Clock(self.dut.clk, CLK_NS, unit="ns").start(start_high=False))
-        self.dut.rst_n.value = 1
+        # reset falls at 1 ns, before the first clock edge, and clears the random start state
         await Timer(1, "ns")
         self.dut.rst_n.value = 0
         await Timer(1, "ns")
+        cocotb.start_soon(Clock(self.dut.clk, CLK_NS, unit="ns").start(start_high=False))
         for _ in range(4):
             await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
@@ -283,9 +286,6 @@ def run(name, sim=None, testcase=None):
         build_dir=BUILD / name,
         seed=31,
         sim=sim,
-        # Verilator starts its clock at a random level, and a high one is an edge at time 0 that
-        # the checks of registers see before any reset
-        random_init=sim != "verilator",
         testcase=testcase,
     )
 

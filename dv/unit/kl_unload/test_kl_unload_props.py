@@ -22,9 +22,6 @@ def test_kl_unload_props():
         sources=SOURCES,
         test_module="test_kl_unload_props",
         test_dir=HERE,
-        # Verilator starts its clock at a random level, and an edge at time 0 would let the
-        # checks see registers before reset
-        random_init=kl_sim._sim_name(None) != "verilator",
         build_dir=BUILD,
         seed=37,
     )
