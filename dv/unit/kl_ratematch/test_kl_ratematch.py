@@ -490,6 +490,36 @@ async def abort(dut):
     bench.report()
 
 
+
+@cocotb.test(timeout_time=1_000_000 * CLK_NS, timeout_unit="ns")
+async def last_slot_end(dut):
+    """N = 384 without puncturing or shortening fills slot 31 up to the last word of the soft buffer."""
+    rng = random.Random(seed() + 8)
+    table = code_set() + [variant("n384_r13", 0, 0, (0, 577, 1151, 1730))]
+    bench = Bench(dut, rng, table)
+    await bench.start()
+    slot_words = 384 // LANES
+    first_word = 31 * slot_words
+    reads = []
+
+    async def watch_slot_reads():
+        ram = dut.u_softbuf.u_slots
+        while True:
+            await FallingEdge(dut.clk)
+            if int(ram.en.value) and not int(ram.we.value):
+                reads.append(int(ram.addr.value))
+
+    cocotb.start_soon(watch_slot_reads())
+    code_index = len(table) - 1
+    for number, (rv, combine, e_bits) in enumerate([(0, 0, 2304), (1, 1, 3001), (3, 1, 1000)]):
+        await bench.run_load(make_job(bench, number, code_index, rv, 31, combine, number % 3, e_bits))
+    last_word = first_word + slot_words - 1
+    bench.check(bool(reads), "no soft buffer reads seen")
+    if reads:
+        bench.check(min(reads) >= first_word, f"slot 31 read at word {min(reads)}, below its first word {first_word}")
+        bench.check(max(reads) == last_word, f"last soft buffer word read is {max(reads)}, expected {last_word}")
+    bench.report()
+
 # transmit path
 class Transmit:
     def __init__(self, bench):
