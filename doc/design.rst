@@ -266,8 +266,12 @@ positions. The stream walks through positions k0, k0 + 1 and so on, so we cut
 it at the end of every word and at L, and each piece is added into one word
 under a lane mask. For example, with k0 = 401 and L = 1,584 the first piece
 fills lanes 1 to 15 of word 25, and the piece after position 1,583 starts again
-at lane 0 of word 0. A word is read, added to and written back two cycles
-later. The fill never meets the same word twice within one lap of the buffer,
+at lane 0 of word 0. A ring of two beats holds the bytes not yet placed, and
+a beat is taken only into a slot that is empty at the start of the cycle, so
+the DMA ready never waits on the piece decision. When k0 or L is not a
+multiple of 16, a piece needs both beats and the fetch takes a beat every
+second cycle, which costs about E/16 cycles (69 for E = 1,134). A word is
+read, added to and written back two cycles later. The fill never meets the same word twice within one lap of the buffer,
 which is at least 13 words for any code the table accepts, so the
 read-modify-write needs no forwarding. The staging RAM is never cleared. A
 valid bit per word, cleared when a fetch starts, makes an unwritten word read
@@ -316,7 +320,8 @@ end of the buffer of U symbols, with the same bit offset i. The start of the fir
 piece is ``(k0 div 6, k0 mod 6)``, where the division is a multiplication by
 2,731 and a shift by 14, exact for every k0 below 4,096. The pieces are packed
 into 128-bit beats in 32-bit units, and the last beat is masked at E bits. A
-piece takes two cycles, so the path sends 48 bits a cycle.
+piece takes two cycles, so the path sends 48 bits a cycle. The packing into
+beats (kl_pack_bytes) is shared with the output writer.
 
 Encoder
 -------
