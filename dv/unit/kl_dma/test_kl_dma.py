@@ -6,6 +6,7 @@ from pathlib import Path
 import cocotb
 import pytest
 from cocotb.clock import Clock as ClockDriver
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, Timer
 from cocotbext.axi import AxiResp
 
@@ -310,13 +311,25 @@ def random_write(rng, area, job, error_regions=()):
     return addr, length, job, payload, span_overlaps(addr, length, error_regions)
 
 
+INPUTS = (
+    "rd_req", "rd_req_valid", "rd_data_ready", "wr_req", "wr_req_valid", "wr_data", "wr_data_valid",
+    "wr_rsp_ready", "abort", "m_axi_awready", "m_axi_wready", "m_axi_bid", "m_axi_bresp", "m_axi_bvalid",
+    "m_axi_arready", "m_axi_rid", "m_axi_rdata", "m_axi_rresp", "m_axi_rlast", "m_axi_rvalid",
+)
+
+
 async def setup(dut, rng):
-    # the clock starts low, and a falling reset before its first edge clears the random start state
-    cocotb.start_soon(ClockDriver(dut.clk, CLK_NS, unit="ns").start(start_high=False))
-    dut.rst_n.value = 1
+    # Verilator takes its first edge from the random start level of clk in its first
+    # evaluation, so the clock, reset and every input are written without delay here,
+    # before that evaluation, and reset then falls before the first rising edge.
+    dut.clk.value = Immediate(0)
+    dut.rst_n.value = Immediate(1)
+    for name in INPUTS:
+        getattr(dut, name).value = Immediate(0)
     await Timer(1, "ns")
     dut.rst_n.value = 0
     await Timer(1, "ns")
+    cocotb.start_soon(ClockDriver(dut.clk, CLK_NS, unit="ns").start(start_high=False))
     bench = Bench(dut, rng)
     await bench.reset()
     return bench
@@ -572,9 +585,6 @@ def run(name, sim=None, testcase=None):
         build_dir=BUILD / name,
         seed=11,
         sim=sim,
-        # Verilator starts its clock at a random level, and a high one is an edge at time 0 that
-        # the checks of registers see before any reset
-        random_init=sim != "verilator",
         testcase=testcase,
         timeout_s=1800,
     )

@@ -29,9 +29,6 @@ def test_kl_dma_props():
         sources=SOURCES,
         test_module="test_kl_dma_props",
         test_dir=HERE,
-        # Verilator starts its clock at a random level, and an edge at time 0 would let the
-        # checks see registers before reset
-        random_init=kl_sim._sim_name(None) != "verilator",
         build_dir=BUILD,
         seed=13,
         timeout_s=1800,
