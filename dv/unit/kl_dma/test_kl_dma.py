@@ -141,7 +141,7 @@ class Bench:
             self.failures.append(message)
 
     # read client: requests go in one coroutine, beats come back in another
-    async def read_requests(self, client, requests, expected):
+    async def read_requests(self, client, requests, expected, gaps=3):
         dut = self.dut
         for addr, length, job, err in requests:
             self.rd_req.set(client, pack_req(addr, length, job))
@@ -151,7 +151,7 @@ class Bench:
             expected.append((addr, length, job, err))
             await FallingEdge(dut.clk)
             self.rd_req_valid.set(client, 0)
-            for _ in range(self.rng.randrange(3)):
+            for _ in range(self.rng.randrange(gaps)):
                 await FallingEdge(dut.clk)
         self.rd_req_valid.set(client, 0)
 
@@ -249,9 +249,9 @@ class Bench:
         await FallingEdge(dut.clk)
         self.wr_rsp_ready.set(client, 0)
 
-    def run_reads(self, client, requests):
+    def run_reads(self, client, requests, gaps=3):
         expected = []
-        self.start(self.read_requests(client, requests, expected))
+        self.start(self.read_requests(client, requests, expected, gaps))
         return self.start(self.read_beats(client, expected, len(requests)))
 
     def run_writes(self, client, requests):
@@ -573,6 +573,30 @@ async def far_addresses(dut):
         await task
     assert await bench.wait_idle(), "busy stayed high after the traffic"
     bench.check([kind for *_, kind, _ in bench.read_done[0]] == ["ok", "ok"], "far reads failed")
+    bench.report()
+
+
+@cocotb.test(timeout_time=20_000 * CLK_NS, timeout_unit="ns")
+async def block_carry_after_request(dut):
+    """A request that starts just below a 64 KB line right after one far above it.
+
+    The burst that crosses into the next 64 KB takes the carry from a register of the
+    request's high address bits, and that register must hold the new request's value
+    before the first burst leaves.
+    """
+    rng = random.Random(seed() + 7)
+    bench = await setup(dut, rng)
+    bench.mem.write(0x30000, bytes(rng.randrange(256) for _ in range(0x100)))
+    bench.mem.write(0xFF00, bytes(rng.randrange(256) for _ in range(0x200)))
+    bench.mem.write(0x40000, bytes(rng.randrange(256) for _ in range(0x100)))
+    requests = [(0x30000, 64, 1, False), (0xFF00, 512, 2, False)]
+    await bench.run_reads(0, requests, gaps=1)
+    assert await bench.wait_idle(), "busy stayed high after the reads"
+    bursts = [(addr, length) for _, burst_id, addr, length in bench.mem.monitor.read_bursts if burst_id == 0]
+    want = [(0x30000, 4), (0xFF00, 16), (0x10000, 16)]
+    bench.check(bursts == want, f"read bursts {[(hex(a), n) for a, n in bursts]}, expected {[(hex(a), n) for a, n in want]}")
+    outcomes = [kind for *_, kind, _ in bench.read_done[0]]
+    bench.check(outcomes == ["ok", "ok"], f"outcomes {outcomes}")
     bench.report()
 
 
