@@ -57,18 +57,23 @@ coverage:
 	verilator_coverage --annotate $(BUILD)/coverage/annotated --annotate-min 1 $(BUILD)/coverage/merged.dat \
 	  | tee $(BUILD)/coverage/summary.txt
 
+# Every proof job in parallel, one per core; a job passes only on SymbiYosys's own PASS
 FORMAL_JOBS := $(wildcard formal/*.sby)
+FORMAL_NAMES := $(basename $(notdir $(FORMAL_JOBS)))
+FORMAL_PARALLEL ?= $(shell nproc)
 formal:
 	@if [ -z "$(FORMAL_JOBS)" ]; then echo "formal: no proofs written yet (formal/*.sby)"; exit 1; fi
-	mkdir -p $(BUILD)/formal
-	@failed=""; \
-	for job in $(FORMAL_JOBS); do \
-	  name=$$(basename $$job .sby); \
-	  if TMPDIR=/tmp sby -f -d $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1; \
-	  then echo "formal: $$name PASS"; \
-	  else echo "formal: $$name FAILED, see $(BUILD)/formal/$$name.log"; failed="$$failed $$name"; fi; \
-	done; \
-	if [ -n "$$failed" ]; then echo "formal: failed or undecided:$$failed"; exit 1; fi
+	@rm -rf $(BUILD)/formal
+	@mkdir -p $(BUILD)/formal
+	@printf '%s\n' $(FORMAL_NAMES) | xargs -P $(FORMAL_PARALLEL) -I JOB bash -c \
+	  'if TMPDIR=/tmp sby -f -d $(BUILD)/formal/JOB formal/JOB.sby > $(BUILD)/formal/JOB.log 2>&1 \
+	      && grep -q "DONE (PASS" $(BUILD)/formal/JOB.log; \
+	   then echo PASS > $(BUILD)/formal/JOB.result; echo "formal: JOB PASS"; \
+	   else echo FAIL > $(BUILD)/formal/JOB.result; echo "formal: JOB FAIL, see $(BUILD)/formal/JOB.log"; fi'
+	@passed=$$(cat $(BUILD)/formal/*.result 2>/dev/null | grep -cx PASS || true); \
+	failed=$$(( $(words $(FORMAL_NAMES)) - passed )); \
+	echo "formal: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
 
 MUTANTS_SCRIPT := dv/mutants/run.py
 # The rows of the units listed in dv/mutants/ci_units.txt; a survivor fails the target
