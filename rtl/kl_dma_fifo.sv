@@ -59,7 +59,16 @@ module kl_dma_fifo
     end
   end
 
-  assign head  = store_q[read_q];
+  // the head is found by comparison, because a pointer of PtrBits can point past Depth
+  always_comb begin
+    head = store_q[0];
+    for (int entry = 1; entry < Depth; entry++) begin
+      if (read_q == PtrBits'(entry)) begin
+        head = store_q[entry];
+      end
+    end
+  end
+
   assign empty = count_q == '0;
   assign full  = count_q == CountBits'(Depth);
   assign count = count_q;

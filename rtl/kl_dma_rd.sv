@@ -83,18 +83,21 @@ module kl_dma_rd
     $error("kl_dma_rd: a burst must be a power of two beats within 4 KB");
   end
 
-  // round robin: the first requester after the last winner
+  // round robin: the first requester after the last winner, else the first one
   function automatic client_t pick(logic [Clients-1:0] request, client_t last);
-    client_t index;
     client_t winner;
     logic found;
     winner = last;
-    index  = last;
     found  = 1'b0;
-    for (int unsigned step = 0; step < Clients; step++) begin
-      index = (index == client_t'(Clients - 1)) ? '0 : index + 1'b1;
-      if (request[index] && !found) begin
-        winner = index;
+    for (int unsigned client = 0; client < Clients; client++) begin
+      if (request[client] && client_t'(client) > last && !found) begin
+        winner = client_t'(client);
+        found  = 1'b1;
+      end
+    end
+    for (int unsigned client = 0; client < Clients; client++) begin
+      if (request[client] && !found) begin
+        winner = client_t'(client);
         found  = 1'b1;
       end
     end
@@ -245,6 +248,27 @@ module kl_dma_rd
   assign ar_winner = pick(burst_ready, ar_last_q);
   assign ar_grant  = ar_free && any_free && |burst_ready;
 
+  // the winner's burst
+  logic [BeatAddrBits-1:0] ar_issue_addr;
+  burst_t ar_beats;
+  logic ar_seq;
+  logic [SlotBits:0] ar_order_write;
+
+  always_comb begin
+    ar_issue_addr  = '0;
+    ar_beats       = '0;
+    ar_seq         = 1'b0;
+    ar_order_write = '0;
+    for (int client = 0; client < Clients; client++) begin
+      if (ar_winner == client_t'(client)) begin
+        ar_issue_addr  = issue_addr_q[client];
+        ar_beats       = burst_beats[client];
+        ar_seq         = issue_seq_q[client];
+        ar_order_write = order_write_q[client];
+      end
+    end
+  end
+
   // R beats into their slots
   logic r_known;
   client_t r_client;
@@ -252,11 +276,28 @@ module kl_dma_rd
   logic [BeatBits-1:0] r_beat;
   logic r_error;
 
+  logic [SlotBits:0] r_receive;
+  logic [SlotBits:0] r_write;
+
   assign r_client = (r_id_q < IdBits'(Clients)) ? client_t'(r_id_q) : '0;
-  assign r_known = r_valid_q && r_id_q < IdBits'(Clients)
-      && order_receive_q[r_client] != order_write_q[r_client];
-  assign r_slot = order_q[r_client][order_receive_q[r_client][SlotBits-1:0]];
-  assign r_beat = slot_received_q[r_slot][BeatBits-1:0];
+
+  // Per-client state is picked by comparing against every client instead of an index,
+  // because a client number of ClientBits could point past the last client.
+  always_comb begin
+    r_receive = '0;
+    r_write   = '0;
+    r_slot    = '0;
+    for (int client = 0; client < Clients; client++) begin
+      if (r_client == client_t'(client)) begin
+        r_receive = order_receive_q[client];
+        r_write   = order_write_q[client];
+        r_slot    = order_q[client][order_receive_q[client][SlotBits-1:0]];
+      end
+    end
+  end
+
+  assign r_known = r_valid_q && r_id_q < IdBits'(Clients) && r_receive != r_write;
+  assign r_beat  = slot_received_q[r_slot][BeatBits-1:0];
   assign r_error = r_error_q;
 
   // EXOKAY counts as OKAY
@@ -344,9 +385,39 @@ module kl_dma_rd
         && drain_beat_q[client] == slot_last_q[head_slot[client]];
   end
 
+  slot_t win_head_slot;
+  logic [BeatBits-1:0] win_drain_beat;
+  logic win_produce;
+  logic win_final;
+  logic [OffsetBits:0] win_tail;
+  logic [OffsetBits-1:0] win_offset;
+  kl_job_t win_job;
+
   assign op_grant  = |op_request;
   assign op_winner = pick(op_request, drain_last_q);
-  assign win_kind  = kind[op_winner];
+
+  always_comb begin
+    win_kind       = OP_READ;
+    win_head_slot  = '0;
+    win_drain_beat = '0;
+    win_produce    = 1'b0;
+    win_final      = 1'b0;
+    win_tail       = '0;
+    win_offset     = '0;
+    win_job        = '0;
+    for (int client = 0; client < Clients; client++) begin
+      if (op_winner == client_t'(client)) begin
+        win_kind       = kind[client];
+        win_head_slot  = head_slot[client];
+        win_drain_beat = drain_beat_q[client];
+        win_produce    = produce[client];
+        win_final      = final_beat[client];
+        win_tail       = drain_entry[client].tail;
+        win_offset     = drain_entry[client].offset;
+        win_job        = drain_entry[client].job;
+      end
+    end
+  end
 
   // slot RAM
   kl_ram_1r1w #(
@@ -356,7 +427,7 @@ module kl_dma_rd
   ) u_slots (
       .clk    (clk),
       .rd_en  (op_grant && win_kind == OP_READ),
-      .rd_addr({head_slot[op_winner], drain_beat_q[op_winner]}),
+      .rd_addr({win_head_slot, win_drain_beat}),
       .rd_data(ram_data),
       .wr_en  (r_known),
       .wr_addr({r_slot, r_beat}),
@@ -446,7 +517,7 @@ module kl_dma_rd
       if (r_known) begin
         slot_received_q[r_slot] <= slot_received_q[r_slot] + 1'b1;
         if (r_last_q) begin
-          order_receive_q[r_client] <= order_receive_q[r_client] + 1'b1;
+          order_receive_q[r_client] <= r_receive + 1'b1;
         end
       end
 
@@ -463,19 +534,15 @@ module kl_dma_rd
       if (ar_grant) begin
         ar_valid_q <= 1'b1;
         ar_id_q <= ar_winner;
-        ar_addr_q <= issue_addr_q[ar_winner];
-        ar_len_q <= BeatBits'(burst_beats[ar_winner] - 1'b1);
+        ar_addr_q <= ar_issue_addr;
+        ar_len_q <= BeatBits'(ar_beats - 1'b1);
         ar_last_q <= ar_winner;
         slot_used_q[free_slot] <= 1'b1;
-        slot_seq_q[free_slot] <= issue_seq_q[ar_winner];
-        slot_last_q[free_slot] <= BeatBits'(burst_beats[ar_winner] - 1'b1);
+        slot_seq_q[free_slot] <= ar_seq;
+        slot_last_q[free_slot] <= BeatBits'(ar_beats - 1'b1);
         slot_received_q[free_slot] <= '0;
-        order_q[ar_winner][order_write_q[ar_winner][SlotBits-1:0]] <= free_slot;
-        order_write_q[ar_winner] <= order_write_q[ar_winner] + 1'b1;
-        if (burst_fits[ar_winner]) begin
-          issue_active_q[ar_winner] <= 1'b0;
-          issue_seq_q[ar_winner] <= !issue_seq_q[ar_winner];
-        end
+        order_q[ar_winner][ar_order_write[SlotBits-1:0]] <= free_slot;
+        order_write_q[ar_winner] <= ar_order_write + 1'b1;
       end
       // a new request waits one cycle, in which its high block part plus one is formed
       for (int client = 0; client < Clients; client++) begin
@@ -484,6 +551,10 @@ module kl_dma_rd
         if (ar_grant && ar_winner == client_t'(client)) begin
           issue_left_q[client] <= next_left[client];
           issue_addr_q[client] <= next_addr[client];
+          if (burst_fits[client]) begin
+            issue_active_q[client] <= 1'b0;
+            issue_seq_q[client] <= !issue_seq_q[client];
+          end
         end
       end
 
@@ -509,12 +580,11 @@ module kl_dma_rd
         drain_last_q <= op_winner;
         op_client_q <= op_winner;
         op_kind_q <= win_kind;
-        op_produce_q <= produce[op_winner];
-        op_final_q <= final_beat[op_winner];
-        op_count_q <= final_beat[op_winner] ? drain_entry[op_winner].tail
-            : (OffsetBits + 1)'(Bytes);
-        op_offset_q <= drain_entry[op_winner].offset;
-        op_job_q <= drain_entry[op_winner].job;
+        op_produce_q <= win_produce;
+        op_final_q <= win_final;
+        op_count_q <= win_final ? win_tail : (OffsetBits + 1)'(Bytes);
+        op_offset_q <= win_offset;
+        op_job_q <= win_job;
       end
       for (int client = 0; client < Clients; client++) begin
         if (op_grant && op_winner == client_t'(client)) begin
@@ -560,7 +630,18 @@ module kl_dma_rd
   logic [DataBits-1:0] aligned;
   rdata_t out_beat;
 
-  assign window  = {ram_data, held_q[op_client_q]};
+  logic [DataBits-1:0] held;
+
+  always_comb begin
+    held = '0;
+    for (int client = 0; client < Clients; client++) begin
+      if (op_client_q == client_t'(client)) begin
+        held = held_q[client];
+      end
+    end
+  end
+
+  assign window  = {ram_data, held};
   assign aligned = op_offset_q == '0 ? ram_data : DataBits'(window >> (8 * op_offset_q));
 
   always_ff @(posedge clk) begin

@@ -74,16 +74,19 @@ module kl_dma_wr
   } beat_t;
 
   function automatic client_t pick(logic [Clients-1:0] request, client_t last);
-    client_t index;
     client_t winner;
     logic found;
     winner = last;
-    index  = last;
     found  = 1'b0;
-    for (int unsigned step = 0; step < Clients; step++) begin
-      index = (index == client_t'(Clients - 1)) ? '0 : index + 1'b1;
-      if (request[index] && !found) begin
-        winner = index;
+    for (int unsigned client = 0; client < Clients; client++) begin
+      if (request[client] && client_t'(client) > last && !found) begin
+        winner = client_t'(client);
+        found  = 1'b1;
+      end
+    end
+    for (int unsigned client = 0; client < Clients; client++) begin
+      if (request[client] && !found) begin
+        winner = client_t'(client);
         found  = 1'b1;
       end
     end
@@ -152,8 +155,24 @@ module kl_dma_wr
   assign aw_winner = pick(offer, aw_last_q);
   assign aw_grant = (!aw_valid_q || m_axi_awready) && |offer
       && outstanding_q < OutBits'(MaxWrites) && !order_full;
+  // The winner's burst is picked by comparing against every client instead of an
+  // index, because a client number of ClientBits could point past the last client.
+  logic [BeatAddrBits-1:0] win_addr;
+  logic [BeatBits:0] win_beats;
+
+  always_comb begin
+    win_addr  = '0;
+    win_beats = '0;
+    for (int client = 0; client < Clients; client++) begin
+      if (aw_winner == client_t'(client)) begin
+        win_addr  = burst_addr[client];
+        win_beats = burst_beats[client];
+      end
+    end
+  end
+
   assign order_new.client = aw_winner;
-  assign order_new.last_beat = BeatBits'(burst_beats[aw_winner] - 1'b1);
+  assign order_new.last_beat = BeatBits'(win_beats - 1'b1);
 
   // W streamer
   order_t order_head;
@@ -195,9 +214,17 @@ module kl_dma_wr
     assign buf_rd_en[client] = read_now && order_head.client == client_t'(client);
   end
 
-  assign prefetch_in.data = buf_rd_data[read_client_q];
-  assign prefetch_in.strb = buf_rd_strb[read_client_q];
-  assign prefetch_in.last = read_last_q;
+  always_comb begin
+    prefetch_in.data = '0;
+    prefetch_in.strb = '0;
+    prefetch_in.last = read_last_q;
+    for (int client = 0; client < Clients; client++) begin
+      if (read_client_q == client_t'(client)) begin
+        prefetch_in.data = buf_rd_data[client];
+        prefetch_in.strb = buf_rd_strb[client];
+      end
+    end
+  end
 
   kl_dma_fifo #(
       .Cfg   (Cfg),
@@ -230,13 +257,31 @@ module kl_dma_wr
   logic [Clients-1:0] rsp_empty;
   wrsp_t rsp_new;
 
+  logic b_track_empty;
+  track_t b_track_head;
+  logic b_err_acc;
+
   assign b_client = (b_id_q < IdBits'(Clients)) ? client_t'(b_id_q) : '0;
-  assign b_known  = b_valid_q && b_id_q < IdBits'(Clients) && !track_empty[b_client];
+
+  always_comb begin
+    b_track_empty = 1'b1;
+    b_track_head  = '0;
+    b_err_acc     = 1'b0;
+    for (int client = 0; client < Clients; client++) begin
+      if (b_client == client_t'(client)) begin
+        b_track_empty = track_empty[client];
+        b_track_head  = track_head[client];
+        b_err_acc     = err_acc_q[client];
+      end
+    end
+  end
+
+  assign b_known = b_valid_q && b_id_q < IdBits'(Clients) && !b_track_empty;
 
   always_comb begin
     rsp_new = '0;
-    rsp_new.job = track_head[b_client].job;
-    rsp_new.err = err_acc_q[b_client] || b_error_q;
+    rsp_new.job = b_track_head.job;
+    rsp_new.err = b_err_acc || b_error_q;
   end
 
   for (genvar client = 0; client < Clients; client++) begin : g_track
@@ -325,7 +370,7 @@ module kl_dma_wr
       if (aw_grant) begin
         aw_valid_q <= 1'b1;
         aw_id_q <= aw_winner;
-        aw_addr_q <= burst_addr[aw_winner];
+        aw_addr_q <= win_addr;
         aw_len_q <= order_new.last_beat;
         aw_last_q <= aw_winner;
       end
@@ -343,7 +388,7 @@ module kl_dma_wr
       bready_q  <= 1'b1;
       b_valid_q <= m_axi_bvalid && bready_q;
       if (b_known) begin
-        err_acc_q[b_client] <= track_head[b_client].last ? 1'b0 : err_acc_q[b_client] || b_error_q;
+        err_acc_q[b_client] <= b_track_head.last ? 1'b0 : b_err_acc || b_error_q;
       end
       for (int client = 0; client < Clients; client++) begin
         rsp_credit_q[client] <= rsp_credit_q[client]
