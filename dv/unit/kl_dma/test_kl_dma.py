@@ -22,6 +22,8 @@ WDATA_BITS = 128 + 1
 WRSP_BITS = JOB_BITS + 1
 MAX_READS = 8
 MAX_WRITES = 4
+# no client beat or response for this long while a client still waits is a hang
+STALL_CYCLES = 5000
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
@@ -111,6 +113,17 @@ class Bench:
         self.failures = []
         self.read_done = [[] for _ in range(CLIENTS)]
         self.write_done = [[] for _ in range(CLIENTS)]
+        self.progress = 0
+        cocotb.start_soon(self.watch_progress())
+
+    async def watch_progress(self):
+        while True:
+            await FallingEdge(self.dut.clk)
+            waiting = any(not task.done() for task in self.tasks)
+            if not waiting:
+                self.progress = self.clock.now
+            elif self.clock.now - self.progress > STALL_CYCLES:
+                raise AssertionError(f"cycle {self.clock.now}: no client beat or response for {STALL_CYCLES} cycles")
 
     async def reset(self, cycles=4):
         self.dut.rst_n.value = 0
@@ -166,6 +179,7 @@ class Bench:
             if not (ready and field(dut.rd_data_valid, client, 1)):
                 continue
             got = unpack_rdata(field(dut.rd_data, client, RDATA_BITS))
+            self.progress = self.clock.now
             if not expected:
                 self.failures.append(f"read client {client}: beat with no request outstanding")
                 return
@@ -220,6 +234,7 @@ class Bench:
                 self.wr_data_valid.set(client, 1)
                 while not field(dut.wr_data_ready, client, 1):
                     await FallingEdge(dut.clk)
+                self.progress = self.clock.now
                 await FallingEdge(dut.clk)
                 self.wr_data_valid.set(client, 0)
         self.wr_req_valid.set(client, 0)
@@ -234,6 +249,7 @@ class Bench:
             if not (ready and field(dut.wr_rsp_valid, client, 1)):
                 continue
             got = unpack_wrsp(field(dut.wr_rsp, client, WRSP_BITS))
+            self.progress = self.clock.now
             if not expected:
                 self.failures.append(f"write client {client}: response with no request outstanding")
                 return
