@@ -17,14 +17,17 @@ TABLE = REPO / "dv" / "mutants" / "mutants.csv"
 SCRATCH = REPO / "build" / "mutants"
 SEED = "klatovy-ldpc mutants"
 PER_CLASS = 15
-COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test", "status", "note"]
+COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test", "testcase", "status", "note"]
 
 HEADER = """\
 # Deliberate test bugs for mutation testing. Each row is applied to a copy of the RTL
 # in the build folder and run against its test, never applied to the product itself.
 # The lines were drawn with shuf by dv/mutants/draw.py. A row is removed only when it
 # does not build or its line is gone, and a later draw only appends rows.
+# testcase names the cocotb tests of the test that run against the row (all of them when empty).
+# A line that a split moved to a new file has both files in the file column, as old>new.
 # status is one of: not run, killed, survived, equivalent, waived (note gives the reason).
+# Rows proved equivalent or waived are not simulated, but their line must still be in place.
 """
 
 EXCLUDED = {"kl_pkg.sv", "kl_ram_1r1w.sv", "kl_ram_sp.sv"}

@@ -111,6 +111,9 @@ def pytest_configure(config):
         bound = signature.bind(*args, **kwargs)
         bound.apply_defaults()
         call = bound.arguments
+        # a row may name the cocotb tests that kill it, so that only those run
+        if os.environ.get("KL_MUTANT_TESTCASE"):
+            call["testcase"] = os.environ["KL_MUTANT_TESTCASE"].split()
         build_dir = _build_dir(Path(call["build_dir"]), build_root)
         file_list, files, incdirs, defines = _file_list(call["sources"], rtl_copy, build_dir / "sources.f")
         merged = dict(defines)

@@ -18,7 +18,6 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[1]
 TABLE = HERE / "mutants.csv"
-CI_UNITS = HERE / "ci_units.txt"
 OUT = REPO / "build" / "mutants"
 MAX_WAIVED = 2
 ALLOWED_SURVIVORS = ("equivalent", "waived")
@@ -40,13 +39,14 @@ def write_table(path, header, columns, rows):
     path.write_text("".join(header) + out.getvalue())
 
 
-def ci_units():
-    if not CI_UNITS.is_file():
-        return set()
-    words = []
-    for line in CI_UNITS.read_text().splitlines():
-        words += line.split("#")[0].split()
-    return set(words)
+def row_file(row):
+    """The file that holds the row's line now.
+
+    A split module moves lines to a new file. The file column then keeps the file
+    the line was drawn from and names the new one after it, as in
+    ``rtl/kl_jobq.sv>rtl/kl_jobq_ring.sv``.
+    """
+    return row["file"].split(">")[-1].strip()
 
 
 def locate(row, lines):
@@ -61,6 +61,31 @@ def locate(row, lines):
     return None, "line gone" if not matches else "line gone (text is ambiguous)"
 
 
+def find_line(row, rtl_copy):
+    """The file in rtl_copy that holds the row's line, its index and a note.
+
+    When the named file no longer holds the line, the other files of the same
+    unit (the same name with a suffix) are searched, so that a row still runs
+    after a split before its file column is brought up to date.
+    """
+    named = rtl_copy / Path(row_file(row)).relative_to("rtl")
+    if named.is_file():
+        index, note = locate(row, named.read_text().splitlines(True))
+        if index is not None:
+            return named, index, note
+    else:
+        note = "line gone (file is gone)"
+    old = row["old"].strip()
+    found = []
+    for path in sorted(rtl_copy.glob(named.stem + "_*.sv")):
+        lines = path.read_text().splitlines(True)
+        found += [(path, index) for index, line in enumerate(lines) if line.strip() == old]
+    if len(found) == 1:
+        path, index = found[0]
+        return path, index, f"moved to {path.relative_to(rtl_copy.parent)}:{index + 1}"
+    return None, None, note
+
+
 def prepare(row, work, rtl_source):
     """Copy the RTL to work/rtl and apply the row's change there."""
     if work.exists():
@@ -69,19 +94,16 @@ def prepare(row, work, rtl_source):
     shutil.copytree(rtl_source, rtl_copy)
     if row is None:
         return rtl_copy, None, ""
-    target = rtl_copy / Path(row["file"]).relative_to("rtl")
-    if not target.is_file():
-        return rtl_copy, None, "line gone (file is gone)"
-    lines = target.read_text().splitlines(True)
-    index, note = locate(row, lines)
-    if index is None:
+    target, index, note = find_line(row, rtl_copy)
+    if target is None:
         return rtl_copy, None, note
+    lines = target.read_text().splitlines(True)
     line = lines[index]
     indent = line[: len(line) - len(line.lstrip())]
     ending = "\n" if line.endswith("\n") else ""
     lines[index] = indent + row["new"].strip() + ending
     target.write_text("".join(lines))
-    (work / "mutant.diff").write_text(f"{row['file']}:{index + 1}\n- {line.strip()}\n+ {row['new'].strip()}\n")
+    (work / "mutant.diff").write_text(f"{target.relative_to(work)}:{index + 1}\n- {line.strip()}\n+ {row['new'].strip()}\n")
     return rtl_copy, target, note
 
 
@@ -123,7 +145,7 @@ def stop_tree(pid):
             pass
 
 
-def run_test(test, rtl_copy, work, timeout_s):
+def run_test(test, rtl_copy, work, timeout_s, testcase=""):
     """Run one pytest node against rtl_copy and return (outcome, detail)."""
     report = work / "runs.json"
     junit = work / "junit.xml"
@@ -136,6 +158,9 @@ def run_test(test, rtl_copy, work, timeout_s):
         "KL_BUILD_DIR": str(work / "build"),
         "PYTHONPATH": os.pathsep.join([str(HERE), str(REPO / "tools")] + [env.get("PYTHONPATH", "")]),
     })
+    env.pop("KL_MUTANT_TESTCASE", None)
+    if testcase:
+        env["KL_MUTANT_TESTCASE"] = testcase
     cmd = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "mutant_remap", "-m", "not slow",
            "-o", f"cache_dir={work / '.pytest_cache'}", f"--junitxml={junit}", test]
     started = time.monotonic()
@@ -196,33 +221,58 @@ def run_row(row, rtl_source, out, timeout_s):
     rtl_copy, target, note = prepare(row, work, rtl_source)
     if target is None:
         return row["id"], "line gone", note, 0.0
-    outcome, detail, seconds = run_test(row["test"], rtl_copy, work, timeout_s)
+    outcome, detail, seconds = run_test(row["test"], rtl_copy, work, timeout_s, row.get("testcase", ""))
     records = json.loads((work / "runs.json").read_text()) if (work / "runs.json").is_file() else []
     if records and not any(str(target) in record["files"] for record in records):
-        return row["id"], "error", f"the test never compiled {row['file']}", seconds
+        return row["id"], "error", f"the test never compiled {target.relative_to(work)}", seconds
     detail = f"{note}; {detail}" if note else detail
     return row["id"], verdict(outcome), detail, seconds
 
 
-def run_baseline(test, rtl_source, out, timeout_s):
-    work = out / "baseline" / test.replace("/", "_").replace("::", "__")
+def check_proved(row, rtl_source, out):
+    """A row proved equivalent or waived is not simulated, but its line must still be there."""
+    work = out / row["id"]
+    _, target, note = prepare(row, work, rtl_source)
+    if target is None:
+        return row["id"], "line gone", note, 0.0
+    return row["id"], row["status"], f"not simulated, {note or 'line in place'}", 0.0
+
+
+def test_key(row):
+    return row["test"], row.get("testcase", "")
+
+
+def run_baseline(key, rtl_source, out, timeout_s):
+    test, testcase = key
+    name = test.replace("/", "_").replace("::", "__") + (f"__{testcase}" if testcase else "")
+    work = out / "baseline" / name
     rtl_copy, _, _ = prepare(None, work, rtl_source)
-    outcome, detail, seconds = run_test(test, rtl_copy, work, timeout_s)
-    return test, outcome, detail, seconds
+    outcome, detail, seconds = run_test(test, rtl_copy, work, timeout_s, testcase)
+    return key, outcome, detail, seconds
 
 
-def baseline_only(tests, args):
-    args.out.mkdir(parents=True, exist_ok=True)
-    snapshot = args.out / "rtl_snapshot"
+def describe(key):
+    test, testcase = key
+    return f"{test} ({testcase})" if testcase else test
+
+
+def snapshot_rtl(out):
+    out.mkdir(parents=True, exist_ok=True)
+    snapshot = out / "rtl_snapshot"
     if snapshot.exists():
         shutil.rmtree(snapshot)
     shutil.copytree(REPO / "rtl", snapshot)
+    return snapshot
+
+
+def baseline_only(keys, args):
+    snapshot = snapshot_rtl(args.out)
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_baseline, test, snapshot, args.out, args.timeout) for test in tests]
+        jobs = [pool.submit(run_baseline, key, snapshot, args.out, args.timeout) for key in keys]
         for job in concurrent.futures.as_completed(jobs):
-            test, outcome, detail, seconds = job.result()
-            print(f"baseline {test}: {outcome} ({seconds:.0f} s) {detail}", flush=True)
+            key, outcome, detail, seconds = job.result()
+            print(f"baseline {describe(key)}: {outcome} ({seconds:.0f} s) {detail}", flush=True)
             failed += outcome != "passed"
     return 1 if failed else 0
 
@@ -231,12 +281,12 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--ci", action="store_true",
-                        help="run the rows of the units in ci_units.txt and fail on any survivor")
+                        help="run every row and fail on a survivor, a build error, an error or a time-out")
     parser.add_argument("--units", nargs="*", help="run only the rows of these units")
     parser.add_argument("--ids", nargs="*", help="run only these rows")
-    parser.add_argument("--jobs", "-j", type=int, default=min(8, os.cpu_count() or 2))
+    parser.add_argument("--jobs", "-j", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--out", type=Path, default=OUT)
-    parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit of one test in seconds")
+    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one test in seconds")
     parser.add_argument("--no-baseline", action="store_true", help="skip the run of each test on the clean RTL")
     parser.add_argument("--baseline-only", nargs="*", metavar="TEST",
                         help="only run the tests on the clean RTL (those of the selected rows, or these)")
@@ -246,7 +296,7 @@ def main():
     args.out = args.out.resolve()
 
     if args.baseline_only:
-        return baseline_only(args.baseline_only, args)
+        return baseline_only([(test, "") for test in args.baseline_only], args)
     if not args.table.is_file():
         print(f"mutants: no table at {args.table}")
         return 1
@@ -260,39 +310,37 @@ def main():
             problems.append(f"{row['id']} is {row['status']} without a reason in the note column")
 
     selected = rows
-    units = ci_units()
-    if args.ci:
-        selected = [row for row in selected if row["unit"] in units]
-        print(f"mutants: CI units {' '.join(sorted(units)) or '(none)'}")
     if args.units:
         selected = [row for row in selected if row["unit"] in args.units]
     if args.ids:
         selected = [row for row in selected if row["id"] in args.ids]
     if args.baseline_only is not None:
-        return baseline_only(sorted({row["test"] for row in selected}), args)
+        return baseline_only(sorted({test_key(row) for row in selected}), args)
     if not selected:
         print("mutants: no rows selected")
         return 1 if args.ci else 0
 
-    args.out.mkdir(parents=True, exist_ok=True)
-    snapshot = args.out / "rtl_snapshot"
-    if snapshot.exists():
-        shutil.rmtree(snapshot)
-    shutil.copytree(REPO / "rtl", snapshot)
-
-    tests = sorted({row["test"] for row in selected})
+    snapshot = snapshot_rtl(args.out)
+    proved = [row for row in selected if row["status"] in ALLOWED_SURVIVORS]
+    simulated = [row for row in selected if row["status"] not in ALLOWED_SURVIVORS]
     results = {}
+    for row in proved:
+        ident, status, detail, seconds = check_proved(row, snapshot, args.out)
+        results[ident] = (status, detail, seconds)
+        print(f"{ident}: {status} ({detail})", flush=True)
+
+    keys = sorted({test_key(row) for row in simulated})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # the rows of a test start as soon as that test has passed on the clean RTL
         if args.no_baseline:
-            jobs = [pool.submit(run_row, row, snapshot, args.out, args.timeout) for row in selected]
+            jobs = [pool.submit(run_row, row, snapshot, args.out, args.timeout) for row in simulated]
         else:
             jobs = []
-            baselines = [pool.submit(run_baseline, test, snapshot, args.out, args.timeout) for test in tests]
+            baselines = [pool.submit(run_baseline, key, snapshot, args.out, args.timeout) for key in keys]
             for job in concurrent.futures.as_completed(baselines):
-                test, outcome, detail, seconds = job.result()
-                print(f"baseline {test}: {outcome} ({seconds:.0f} s) {detail}", flush=True)
-                rows_of_test = [row for row in selected if row["test"] == test]
+                key, outcome, detail, seconds = job.result()
+                print(f"baseline {describe(key)}: {outcome} ({seconds:.0f} s) {detail}", flush=True)
+                rows_of_test = [row for row in simulated if test_key(row) == key]
                 if outcome == "passed":
                     jobs += [pool.submit(run_row, row, snapshot, args.out, args.timeout) for row in rows_of_test]
                     continue
@@ -306,25 +354,26 @@ def main():
 
     report = io.StringIO()
     writer = csv.writer(report, lineterminator="\n")
-    writer.writerow(["id", "unit", "class", "test", "status", "seconds", "detail"])
+    writer.writerow(["id", "unit", "class", "test", "testcase", "status", "seconds", "detail"])
     for row in selected:
         status, detail, seconds = results[row["id"]]
-        writer.writerow([row["id"], row["unit"], row["class"], row["test"], status, f"{seconds:.0f}", detail])
+        writer.writerow([row["id"], row["unit"], row["class"], row["test"], row.get("testcase", ""), status,
+                         f"{seconds:.0f}", detail])
         if args.record and status in ("killed", "survived") and row["status"] not in ALLOWED_SURVIVORS:
             row["status"] = status
-        if status == "killed":
+        if status in ("killed",) + ALLOWED_SURVIVORS:
             continue
-        if status == "survived" and (row["status"] in ALLOWED_SURVIVORS or row["unit"] not in units):
-            continue
-        problems.append(f"{row['id']} ({row['unit']}, {row['file']}:{row['line']}): {status}: {detail}")
+        problems.append(f"{row['id']} ({row['unit']}, {row_file(row)}:{row['line']}): {status}: {detail}")
     (args.out / "results.csv").write_text(report.getvalue())
     if args.record:
         write_table(args.table, header, columns, rows)
 
-    counts = {}
+    counts = {"killed": 0, "equivalent": 0, "waived": 0, "survived": 0}
     for status, _, _ in results.values():
         counts[status] = counts.get(status, 0) + 1
-    print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
+    if not counts["waived"]:
+        del counts["waived"]
+    print("mutants: " + ", ".join(f"{count} {status}" for status, count in counts.items()))
     for problem in problems:
         print(f"mutants: {problem}")
     return 1 if problems else 0
