@@ -6,6 +6,7 @@ from pathlib import Path
 import cocotb
 import pytest
 from cocotb.clock import Clock as ClockDriver
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, Timer
 from cocotbext.axi import AxiResp
 
@@ -21,6 +22,8 @@ WDATA_BITS = 128 + 1
 WRSP_BITS = JOB_BITS + 1
 MAX_READS = 8
 MAX_WRITES = 4
+# no client beat or response for this long while a client still waits is a hang
+STALL_CYCLES = 5000
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
@@ -110,6 +113,17 @@ class Bench:
         self.failures = []
         self.read_done = [[] for _ in range(CLIENTS)]
         self.write_done = [[] for _ in range(CLIENTS)]
+        self.progress = 0
+        cocotb.start_soon(self.watch_progress())
+
+    async def watch_progress(self):
+        while True:
+            await FallingEdge(self.dut.clk)
+            waiting = any(not task.done() for task in self.tasks)
+            if not waiting:
+                self.progress = self.clock.now
+            elif self.clock.now - self.progress > STALL_CYCLES:
+                raise AssertionError(f"cycle {self.clock.now}: no client beat or response for {STALL_CYCLES} cycles")
 
     async def reset(self, cycles=4):
         self.dut.rst_n.value = 0
@@ -140,7 +154,7 @@ class Bench:
             self.failures.append(message)
 
     # read client: requests go in one coroutine, beats come back in another
-    async def read_requests(self, client, requests, expected):
+    async def read_requests(self, client, requests, expected, gaps=3):
         dut = self.dut
         for addr, length, job, err in requests:
             self.rd_req.set(client, pack_req(addr, length, job))
@@ -150,7 +164,7 @@ class Bench:
             expected.append((addr, length, job, err))
             await FallingEdge(dut.clk)
             self.rd_req_valid.set(client, 0)
-            for _ in range(self.rng.randrange(3)):
+            for _ in range(self.rng.randrange(gaps)):
                 await FallingEdge(dut.clk)
         self.rd_req_valid.set(client, 0)
 
@@ -165,6 +179,7 @@ class Bench:
             if not (ready and field(dut.rd_data_valid, client, 1)):
                 continue
             got = unpack_rdata(field(dut.rd_data, client, RDATA_BITS))
+            self.progress = self.clock.now
             if not expected:
                 self.failures.append(f"read client {client}: beat with no request outstanding")
                 return
@@ -219,6 +234,7 @@ class Bench:
                 self.wr_data_valid.set(client, 1)
                 while not field(dut.wr_data_ready, client, 1):
                     await FallingEdge(dut.clk)
+                self.progress = self.clock.now
                 await FallingEdge(dut.clk)
                 self.wr_data_valid.set(client, 0)
         self.wr_req_valid.set(client, 0)
@@ -233,6 +249,7 @@ class Bench:
             if not (ready and field(dut.wr_rsp_valid, client, 1)):
                 continue
             got = unpack_wrsp(field(dut.wr_rsp, client, WRSP_BITS))
+            self.progress = self.clock.now
             if not expected:
                 self.failures.append(f"write client {client}: response with no request outstanding")
                 return
@@ -248,9 +265,9 @@ class Bench:
         await FallingEdge(dut.clk)
         self.wr_rsp_ready.set(client, 0)
 
-    def run_reads(self, client, requests):
+    def run_reads(self, client, requests, gaps=3):
         expected = []
-        self.start(self.read_requests(client, requests, expected))
+        self.start(self.read_requests(client, requests, expected, gaps))
         return self.start(self.read_beats(client, expected, len(requests)))
 
     def run_writes(self, client, requests):
@@ -310,13 +327,25 @@ def random_write(rng, area, job, error_regions=()):
     return addr, length, job, payload, span_overlaps(addr, length, error_regions)
 
 
+INPUTS = (
+    "rd_req", "rd_req_valid", "rd_data_ready", "wr_req", "wr_req_valid", "wr_data", "wr_data_valid",
+    "wr_rsp_ready", "abort", "m_axi_awready", "m_axi_wready", "m_axi_bid", "m_axi_bresp", "m_axi_bvalid",
+    "m_axi_arready", "m_axi_rid", "m_axi_rdata", "m_axi_rresp", "m_axi_rlast", "m_axi_rvalid",
+)
+
+
 async def setup(dut, rng):
-    # the clock starts low, and a falling reset before its first edge clears the random start state
-    cocotb.start_soon(ClockDriver(dut.clk, CLK_NS, unit="ns").start(start_high=False))
-    dut.rst_n.value = 1
+    # Verilator takes its first edge from the random start level of clk in its first
+    # evaluation, so the clock, reset and every input are written without delay here,
+    # before that evaluation, and reset then falls before the first rising edge.
+    dut.clk.value = Immediate(0)
+    dut.rst_n.value = Immediate(1)
+    for name in INPUTS:
+        getattr(dut, name).value = Immediate(0)
     await Timer(1, "ns")
     dut.rst_n.value = 0
     await Timer(1, "ns")
+    cocotb.start_soon(ClockDriver(dut.clk, CLK_NS, unit="ns").start(start_high=False))
     bench = Bench(dut, rng)
     await bench.reset()
     return bench
@@ -563,6 +592,30 @@ async def far_addresses(dut):
     bench.report()
 
 
+@cocotb.test(timeout_time=20_000 * CLK_NS, timeout_unit="ns")
+async def block_carry_after_request(dut):
+    """A request that starts just below a 64 KB line right after one far above it.
+
+    The burst that crosses into the next 64 KB takes the carry from a register of the
+    request's high address bits, and that register must hold the new request's value
+    before the first burst leaves.
+    """
+    rng = random.Random(seed() + 7)
+    bench = await setup(dut, rng)
+    bench.mem.write(0x30000, bytes(rng.randrange(256) for _ in range(0x100)))
+    bench.mem.write(0xFF00, bytes(rng.randrange(256) for _ in range(0x200)))
+    bench.mem.write(0x40000, bytes(rng.randrange(256) for _ in range(0x100)))
+    requests = [(0x30000, 64, 1, False), (0xFF00, 512, 2, False)]
+    await bench.run_reads(0, requests, gaps=1)
+    assert await bench.wait_idle(), "busy stayed high after the reads"
+    bursts = [(addr, length) for _, burst_id, addr, length in bench.mem.monitor.read_bursts if burst_id == 0]
+    want = [(0x30000, 4), (0xFF00, 16), (0x10000, 16)]
+    bench.check(bursts == want, f"read bursts {[(hex(a), n) for a, n in bursts]}, expected {[(hex(a), n) for a, n in want]}")
+    outcomes = [kind for *_, kind, _ in bench.read_done[0]]
+    bench.check(outcomes == ["ok", "ok"], f"outcomes {outcomes}")
+    bench.report()
+
+
 def run(name, sim=None, testcase=None):
     kl_sim.run_cocotb(
         toplevel="kl_dma",
@@ -572,9 +625,6 @@ def run(name, sim=None, testcase=None):
         build_dir=BUILD / name,
         seed=11,
         sim=sim,
-        # Verilator starts its clock at a random level, and a high one is an edge at time 0 that
-        # the checks of registers see before any reset
-        random_init=sim != "verilator",
         testcase=testcase,
         timeout_s=1800,
     )
