@@ -17,10 +17,10 @@ TESTS ?= dv
 VERILATOR_LINT := verilator --lint-only -Wall lint/verilator.vlt --top-module $(TOP)
 SLANG_LINT := slang --top $(TOP) --quiet
 
-.PHONY: help lint test test-slow elab coverage formal mutants synth pnr pnr-equiv accuracy ci versions
+.PHONY: help lint test test-slow elab coverage formal mutants synth pnr pnr-equiv pnr-report accuracy ci versions
 
 help:
-	@echo "make lint | test | test-slow | elab | ci | coverage | formal | mutants | synth | synth-ecn | equiv-ecn | pnr | pnr-equiv | accuracy | versions"
+	@echo "make lint | test | test-slow | elab | ci | coverage | formal | mutants | synth | synth-ecn | equiv-ecn | pnr | pnr-equiv | pnr-report | accuracy | versions"
 
 # Lint of the shipped build, with flops and with macro models
 lint:
@@ -135,6 +135,12 @@ pnr-equiv:
 	cp $(PNR_RESULTS)/6_final.v $(SYN_OUT)/$(PNR_TOP).v
 	cp -r $(BUILD)/synth/$(PNR_TOP)/stages $(SYN_OUT)/stages
 	$(EQUIV_CMD) 2>&1 | tee $(SYN_OUT)/equiv.log
+
+# Figures of every unit laid out; a unit in the list without a layout or a check is an error
+PNR_REPORT_UNITS ?= ecn perm intrinsic regs enc
+PNR_REPORT_ARGS ?=
+pnr-report:
+	python3 tools/layout_report.py --build $(BUILD) --units $(PNR_REPORT_UNITS) $(PNR_REPORT_ARGS)
 
 ACCURACY_ARGS ?=
 accuracy:
