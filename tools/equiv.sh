@@ -32,6 +32,14 @@ rm -rf "$dir/eq"
 mkdir -p "$dir/eq"
 gatesyn ref --top "$top" "${libs[@]}" "${args[@]}" -o "$dir/eq/ref.v" --findings "$dir/eq/ref.findings"
 cp "$netlist" "$dir/eq/net.v"
+
+# Under golden_x: free the netlist has to agree with every value an x of the reference can
+# take. An x that reaches an output, such as a read past the end of an array, can leave the
+# check without an answer, so we list the x findings in the log before the run.
+if grep -q '^x ' "$dir/eq/ref.findings"; then
+  echo "equivalence: the reference of $top has x at:" >&2
+  grep -E '^(x|warning) ' "$dir/eq/ref.findings" | sed 's/^/  /' >&2
+fi
 touch "$dir/eq/ref.v.boxes"
 
 lib_list=$(printf "'%s', " $KL_EQ_LIBS)
