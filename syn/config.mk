@@ -20,7 +20,6 @@ export MACRO_PLACE_HALO = 2 2
 export POST_MACRO_PLACE_TCL = $(SYN_DIR)macro_snap.tcl
 export GDS_ALLOW_EMPTY = fake.*
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)final_checks.tcl
-export POST_CTS_TCL = $(SYN_DIR)hold.tcl
 
 # Pins on every track, because kl_regs alone has more ports than a die of its
 # area has places for at every second track
