@@ -158,68 +158,91 @@ def equivalence(unit_dir, unit, netlist):
 
 
 def unit_row(build, unit):
+    """Every figure of one unit; a figure that cannot be read is None, with its error kept."""
     unit_dir = build / "pnr" / unit
     log_dir = unit_dir / "logs" / PLATFORM / unit / "base"
     report_dir = unit_dir / "reports" / PLATFORM / unit / "base"
     netlist = unit_dir / "results" / PLATFORM / unit / "base" / "6_final.v"
+    row = {"unit": unit, "errors": [], "misses": []}
     if not unit_dir.is_dir():
-        raise ReportError(f"{unit_dir} is missing, the unit was not laid out")
+        row["errors"].append(f"{unit_dir} is missing, the unit was not laid out")
+        return row
 
-    metrics = flow_metrics(log_dir)
-    slacks, ports, unconstrained, unrouted = final_checks(report_dir)
-    verdict, equal = equivalence(unit_dir, unit, netlist)
-    row = {
-        "unit": unit,
-        "synthesized": synthesized_cells(build / "synth" / unit),
-        "routed": int(metrics["finish__design__instance__count__stdcell"]),
-        "hold": hold_buffers(netlist),
-        "area": metrics["finish__design__instance__area"],
-        "drc": router_drc(log_dir),
-        "unrouted": unrouted,
-        "ports": ports,
-        "unconstrained": unconstrained,
-        "equivalence": verdict,
-    }
+    def figure(names, read):
+        try:
+            values = read()
+        except ReportError as error:
+            row["errors"].append(str(error))
+            values = None
+        if len(names) == 1:
+            values = (values,)
+        elif values is None:
+            values = (None,) * len(names)
+        row.update(zip(names, values))
+
+    figure(["synthesized"], lambda: synthesized_cells(build / "synth" / unit))
+    figure(["metrics"], lambda: flow_metrics(log_dir))
+    figure(["hold"], lambda: hold_buffers(netlist))
+    figure(["drc"], lambda: router_drc(log_dir))
+    figure(["checks"], lambda: final_checks(report_dir))
+    figure(["equivalence", "equal"], lambda: equivalence(unit_dir, unit, netlist))
+
+    metrics = row.pop("metrics")
+    row["routed"] = metrics and int(metrics["finish__design__instance__count__stdcell"])
+    row["area"] = metrics and metrics["finish__design__instance__area"]
+    checks = row.pop("checks")
+    slacks, ports, unconstrained, unrouted = checks or ({}, None, None, None)
     for corner in CORNERS:
-        row[f"setup {corner}"] = slacks[(corner, "max")]
-        row[f"hold {corner}"] = slacks[(corner, "min")]
+        row[f"setup {corner}"] = slacks.get((corner, "max"))
+        row[f"hold {corner}"] = slacks.get((corner, "min"))
 
-    misses = []
+    misses = row["misses"]
     if unrouted:
         misses.append(f"{unrouted} unrouted nets")
     if row["drc"]:
         misses.append(f"{row['drc']} DRC violations")
     for corner in CORNERS:
         for check in ("setup", "hold"):
-            if row[f"{check} {corner}"] < 0:
+            slack = row[f"{check} {corner}"]
+            if slack is not None and slack < 0:
                 misses.append(f"{check} at {corner}")
     if ports:
         misses.append("no delay on " + " ".join(ports))
     if unconstrained:
         misses.append(f"{unconstrained} unconstrained endpoints")
-    if not equal:
+    if row["equal"] is False:
         misses.append("not proved equal")
-    row["misses"] = misses
     return row
 
 
+def shown(text_of):
+    def cell(row, key):
+        return "missing" if row.get(key) is None else text_of(row[key])
+
+    return cell
+
+
+COUNT = shown(lambda value: f"{value:,}")
+SLACK = shown(lambda value: f"{value:+.1f}")
 COLUMNS = [
-    ("Unit", lambda row: row["unit"]),
-    ("Synthesized cells", lambda row: f"{row['synthesized']:,}"),
-    ("Routed cells", lambda row: f"{row['routed']:,}"),
-    ("Hold buffers", lambda row: f"{row['hold']:,}"),
-    ("Area um²", lambda row: f"{row['area']:,.1f}"),
-    ("Setup WC", lambda row: f"{row['setup WC']:+.1f}"),
-    ("Setup BC", lambda row: f"{row['setup BC']:+.1f}"),
-    ("Hold WC", lambda row: f"{row['hold WC']:+.1f}"),
-    ("Hold BC", lambda row: f"{row['hold BC']:+.1f}"),
-    ("DRC", lambda row: str(row["drc"])),
-    ("Routed netlist", lambda row: row["equivalence"]),
+    ("Unit", "unit", str),
+    ("Synthesized cells", "synthesized", COUNT),
+    ("Routed cells", "routed", COUNT),
+    ("Hold buffers", "hold", COUNT),
+    ("Area um²", "area", shown(lambda value: f"{value:,.1f}")),
+    ("Setup WC", "setup WC", SLACK),
+    ("Setup BC", "setup BC", SLACK),
+    ("Hold WC", "hold WC", SLACK),
+    ("Hold BC", "hold BC", SLACK),
+    ("DRC", "drc", COUNT),
+    ("Routed netlist", "equivalence", shown(str)),
 ]
 
 
 def print_table(rows, rst):
-    cells = [[name for name, _ in COLUMNS]] + [[value(row) for _, value in COLUMNS] for row in rows]
+    cells = [[name for name, _, _ in COLUMNS]]
+    for row in rows:
+        cells.append([row["unit"] if key == "unit" else text(row, key) for _, key, text in COLUMNS])
     widths = [max(len(line[column]) for line in cells) for column in range(len(COLUMNS))]
     rule = "  ".join("=" * width for width in widths)
 
@@ -244,24 +267,20 @@ def main():
     args = parser.parse_args()
 
     rows = []
-    errors = []
     for name in args.units:
         unit = name if name.startswith("kl_") else f"kl_{name}"
-        try:
-            rows.append(unit_row(args.build, unit))
-        except ReportError as error:
-            errors.append(f"{unit}: {error}")
+        rows.append(unit_row(args.build, unit))
 
-    if rows:
-        print_table(rows, args.rst)
+    print_table(rows, args.rst)
     for row in rows:
         if row["misses"]:
             print(f"{row['unit']} misses: {', '.join(row['misses'])}")
-    for error in errors:
-        print(f"error: {error}", file=sys.stderr)
+    for row in rows:
+        for error in row["errors"]:
+            print(f"error: {row['unit']}: {error}", file=sys.stderr)
 
     # Exit 1 where a figure could not be read, 2 where every figure was read but some miss the target.
-    if errors:
+    if any(row["errors"] for row in rows):
         return 1
     if any(row["misses"] for row in rows):
         return 2
