@@ -137,7 +137,7 @@ pnr-equiv:
 	$(EQUIV_CMD) 2>&1 | tee $(SYN_OUT)/equiv.log
 
 # Figures of every unit laid out; a unit in the list without a layout or a check is an error
-PNR_REPORT_UNITS ?= ecn perm intrinsic regs enc
+PNR_REPORT_UNITS ?= ecn perm intrinsic regs enc layer_front layer_jobs layer_out layer_syn
 PNR_REPORT_ARGS ?=
 pnr-report:
 	python3 tools/layout_report.py --build $(BUILD) --units $(PNR_REPORT_UNITS) $(PNR_REPORT_ARGS)
