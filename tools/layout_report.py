@@ -154,7 +154,8 @@ def equivalence(unit_dir, unit, netlist):
         raise ReportError(f"{path}: no verdict or exit code")
     if path.stat().st_mtime < compared.stat().st_mtime:
         raise ReportError(f"{path} is older than the netlist it should check")
-    return verdict.lower().replace("_", " "), code == 0 and verdict == "EQUIVALENT"
+    words = {"EQUIVALENT": "equivalent", "NOT_EQUIVALENT": "different", "INCONCLUSIVE": "no answer"}
+    return words.get(verdict, verdict.lower()), code == 0 and verdict == "EQUIVALENT"
 
 
 def unit_row(build, unit):
