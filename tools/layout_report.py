@@ -226,7 +226,7 @@ def shown(text_of):
 COUNT = shown(lambda value: f"{value:,}")
 SLACK = shown(lambda value: f"{value:+.1f}")
 COLUMNS = [
-    ("Unit", "unit", str),
+    ("Unit", "unit", lambda row, key: row[key]),
     ("Synthesized cells", "synthesized", COUNT),
     ("Routed cells", "routed", COUNT),
     ("Hold buffers", "hold", COUNT),
@@ -243,7 +243,7 @@ COLUMNS = [
 def print_table(rows, rst):
     cells = [[name for name, _, _ in COLUMNS]]
     for row in rows:
-        cells.append([row["unit"] if key == "unit" else text(row, key) for _, key, text in COLUMNS])
+        cells.append([text(row, key) for _, key, text in COLUMNS])
     widths = [max(len(line[column]) for line in cells) for column in range(len(COLUMNS))]
     rule = "  ".join("=" * width for width in widths)
 
@@ -262,7 +262,9 @@ def print_table(rows, rst):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--units", nargs="+", required=True, help="units that must have been laid out, such as ecn or kl_ecn")
+    parser.add_argument(
+        "--units", nargs="+", required=True, help="units that must have been laid out, such as ecn or kl_ecn"
+    )
     parser.add_argument("--build", type=Path, default=Path("build"), help="build folder")
     parser.add_argument("--rst", action="store_true", help="print the table for an .rst file")
     args = parser.parse_args()
