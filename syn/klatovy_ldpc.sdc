@@ -21,4 +21,7 @@ set_output_delay -min $io_min -clock clk [all_outputs]
 
 # rst_n only reaches asynchronous clear pins. In the chip it feeds kl_sync_reset,
 # whose two flops retime its release, and the synchronized reset is timed from them.
+# The delays below only give the port its minimum and maximum, which every port must have.
+set_input_delay -max $io_max -clock clk [get_ports rst_n]
+set_input_delay -min $io_min -clock clk [get_ports rst_n]
 set_false_path -from [get_ports rst_n]
