@@ -3,10 +3,27 @@ rtl/kl_pkg.sv
 rtl/kl_ram_pkg.sv
 rtl/kl_ram_sp.sv
 rtl/kl_ram_1r1w.sv
--f rtl/kl_intrinsic.f
--f rtl/kl_vnu.f
--f rtl/kl_perm.f
--f rtl/kl_cnp.f
+// intrinsic costs
+rtl/kl_intrinsic.sv
+// variable node unit
+rtl/kl_vnu_lookup.sv
+rtl/kl_vnu_sort4.sv
+rtl/kl_vnu_top16.sv
+rtl/kl_vnu_msg.sv
+rtl/kl_vnu_dec.sv
+rtl/kl_vnu.sv
+// symbol permutation
+rtl/kl_gf_log.sv
+rtl/kl_gf_exp.sv
+rtl/kl_perm_scale.sv
+rtl/kl_perm.sv
+// check-node processors
+rtl/kl_cnp_pkg.sv
+rtl/kl_ecn.sv
+rtl/kl_cnp_sched.sv
+rtl/kl_cnp_proc.sv
+rtl/kl_cnp.sv
+// layer scheduler and memories
 rtl/kl_layer_pkg.sv
 rtl/kl_layer_index.sv
 rtl/kl_layer_rot.sv
