@@ -40,7 +40,8 @@ module kl_ram_1r1w
         mem[wr_addr] <= wr_data;
       end
       if (rd_en) begin
-        rd_data <= mem[rd_addr];
+        // A read past the last word gives zero, in simulation and in the netlist alike
+        rd_data <= {1'b0, rd_addr} < (AddrBits + 1)'(Words) ? mem[rd_addr] : '0;
       end
     end
 
@@ -144,7 +145,7 @@ module kl_ram_1r1w
       end
     end
 
-    assign read_word = tile_rdata[rd_row_q];
+    assign read_word = {1'b0, rd_row_q} < (RowBits + 1)'(Rows) ? tile_rdata[rd_row_q] : '0;
     assign rd_data   = read_q ? read_word[Width-1:0] : hold_q;
 
     if (PadWidth > Width) begin : g_pad

@@ -40,7 +40,8 @@ module kl_ram_sp
         if (we) begin
           mem[addr] <= wdata;
         end else begin
-          rdata <= mem[addr];
+          // A read past the last word gives zero, in simulation and in the netlist alike
+          rdata <= {1'b0, addr} < (AddrBits + 1)'(Words) ? mem[addr] : '0;
         end
       end
     end
@@ -158,7 +159,7 @@ module kl_ram_sp
       end
     end
 
-    assign read_word = tile_rdata[row_q];
+    assign read_word = {1'b0, row_q} < (RowBits + 1)'(Rows) ? tile_rdata[row_q] : '0;
     assign rdata = read_q ? read_word[Width-1:0] : hold_q;
 
     if (PadWidth > Width) begin : g_pad
