@@ -56,6 +56,7 @@ module kl_layer_jobs
   logic [ROW_BITS:0] walk_q;
   logic [ENTRY_BITS-1:0] walk_sum_q;
   logic walk_done;
+  logic [RW_BITS-1:0] walk_weight;
   logic fetch_done;
   /* verilator lint_off UNUSEDSIGNAL */  // the decoder needs only part of a code's fields
   kl_code_t code;
@@ -64,12 +65,11 @@ module kl_layer_jobs
   logic [MAX_NB-1:0] seen_q;
   logic [MAX_NB-1:0][ROW_BITS-1:0] first_row_q;
   logic [MAX_NB-1:0][ENTRY_BITS-1:0] first_index_q;
+  logic seen;
+  logic [ROW_BITS-1:0] first_row;
+  logic [ENTRY_BITS-1:0] first_index;
 
   kl_link_t table_q[DEC_SLOTS][MAX_ENTRIES];
-
-  function automatic kl_link_t read_link(kl_dslot_t slot, logic [ENTRY_BITS-1:0] index);
-    return {1'b0, index} < (ENTRY_BITS + 1)'(MAX_ENTRIES) ? table_q[slot][index] : '0;
-  endfunction
 
   // slot choice
   always_comb begin
@@ -121,7 +121,7 @@ module kl_layer_jobs
           end
           if (!walk_done) begin
             walk_q <= walk_q + 1'b1;
-            walk_sum_q <= walk_sum_q + ENTRY_BITS'(slot_cfg[slot_q].row_weight[walk_q[ROW_BITS-1:0]]);
+            walk_sum_q <= walk_sum_q + ENTRY_BITS'(walk_weight);
           end
           if (fetch_done && walk_done) state_q <= LOAD_IDLE;
         end
@@ -129,8 +129,12 @@ module kl_layer_jobs
     end
   end
 
+  // row weights summed during the fetch
+  assign walk_weight = walk_q < (ROW_BITS + 1)'(MAX_MB) ?
+      slot_cfg[slot_q].row_weight[walk_q[ROW_BITS-1:0]] : '0;
+
   assign entry_req_valid = state_q == LOAD_FETCH && sent_q != entries_q;
-  assign entry_req.code  = code_q;
+  assign entry_req.code = code_q;
   assign entry_req.index = ENTRY_BITS'(sent_q);
 
   for (genvar slot = 0; slot < DEC_SLOTS; slot++) begin : g_slot_event
@@ -165,6 +169,14 @@ module kl_layer_jobs
     end
   end
 
+  // column state of the arriving entry
+  assign seen = {1'b0, entry_rsp.entry.col} < (COL_BITS + 1)'(MAX_NB) ?
+      seen_q[entry_rsp.entry.col] : 1'b0;
+  assign first_row = {1'b0, entry_rsp.entry.col} < (COL_BITS + 1)'(MAX_NB) ?
+      first_row_q[entry_rsp.entry.col] : '0;
+  assign first_index = {1'b0, entry_rsp.entry.col} < (COL_BITS + 1)'(MAX_NB) ?
+      first_index_q[entry_rsp.entry.col] : '0;
+
   // entry table, with the other row of every column once both entries are in
   always_ff @(posedge clk) begin
     if (state_q == LOAD_FETCH && entry_rsp_valid) begin
@@ -175,10 +187,10 @@ module kl_layer_jobs
       table_q[slot_q][index].col   <= entry.col;
       table_q[slot_q][index].shift <= entry.shift;
       table_q[slot_q][index].coef  <= entry.coef;
-      table_q[slot_q][index].upper <= seen_q[entry.col];
-      table_q[slot_q][index].other <= first_row_q[entry.col];
-      if (seen_q[entry.col]) begin
-        table_q[slot_q][first_index_q[entry.col]].other <= entry.row;
+      table_q[slot_q][index].upper <= seen;
+      table_q[slot_q][index].other <= first_row;
+      if (seen) begin
+        table_q[slot_q][first_index].other <= entry.row;
       end else begin
         first_row_q[entry.col]   <= entry.row;
         first_index_q[entry.col] <= index;
@@ -187,12 +199,20 @@ module kl_layer_jobs
   end
 
   // table reads
-  assign fe_link = read_link(fe_slot, fe_index);
-  assign be_link = read_link(be_slot, be_index);
+  // The reads sit in always_comb rather than in a function called from assign, because
+  // an assign is not woken by a table write while its index holds still.
+  always_comb begin
+    fe_link = {1'b0, fe_index} < (ENTRY_BITS + 1)'(MAX_ENTRIES) ? table_q[fe_slot][fe_index] : '0;
+    be_link = {1'b0, be_index} < (ENTRY_BITS + 1)'(MAX_ENTRIES) ? table_q[be_slot][be_index] : '0;
+  end
 
   for (genvar slot = 0; slot < DEC_SLOTS; slot++) begin : g_slot_read
-    assign eng_link[slot] = read_link(DSLOT_BITS'(slot), eng_index[slot]);
-    assign syn_link[slot] = read_link(DSLOT_BITS'(slot), syn_index[slot]);
+    always_comb begin
+      eng_link[slot] = {1'b0, eng_index[slot]} < (ENTRY_BITS + 1)'(MAX_ENTRIES) ?
+          table_q[slot][eng_index[slot]] : '0;
+      syn_link[slot] = {1'b0, syn_index[slot]} < (ENTRY_BITS + 1)'(MAX_ENTRIES) ?
+          table_q[slot][syn_index[slot]] : '0;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -208,8 +228,17 @@ module kl_layer_jobs
   else $error("kl_layer_jobs: entry response without a request");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == LOAD_FETCH && entry_rsp_valid && seen_q[entry_rsp.entry.col] |->
-      first_row_q[entry_rsp.entry.col] < entry_rsp.entry.row)
+      entry_rsp_valid |-> entry_rsp.entry.col < MAX_NB && entry_rsp.entry.row < MAX_MB)
+  else
+    $error(
+        "kl_layer_jobs: entry at row %0d, column %0d is outside the base matrix",
+        entry_rsp.entry.row,
+        entry_rsp.entry.col
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == LOAD_FETCH && entry_rsp_valid && seen |->
+      first_row < entry_rsp.entry.row)
   else $error("kl_layer_jobs: entries are not in row order");
   /* verilator lint_on SYNCASYNCNET */
 `endif
