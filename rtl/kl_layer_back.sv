@@ -200,7 +200,8 @@ module kl_layer_back
       .shorten (place.shorten)
   );
 
-  assign place.uniform = !processed[edge_q.slot][edge_q.link.other];
+  assign place.uniform = {1'b0, edge_q.link.other} >= (ROW_BITS + 1)'(MAX_MB) ||
+      !processed[edge_q.slot][edge_q.link.other];
   assign place.ctx = cfg.ctx;
   assign place.offset = cfg.offset;
 

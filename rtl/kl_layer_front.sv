@@ -80,6 +80,7 @@ module kl_layer_front
   logic [BEAT_BITS-1:0] rotation_q;
   kl_bank_addr_t addr_q;
   logic [LANES-1:0] shorten_q;
+  logic other_done;
   logic uniform_q;
   logic half_q;
   logic [CTX_BITS-1:0] ctx_q;
@@ -147,6 +148,8 @@ module kl_layer_front
 
   // bank words and lane flags
   assign cfg = slot_cfg[slot_q];
+  assign other_done = {1'b0, link_q.other} < (ROW_BITS + 1)'(MAX_MB) &&
+      processed[slot_q][link_q.other];
 
   kl_layer_index #(
       .Cfg(Cfg)
@@ -168,7 +171,7 @@ module kl_layer_front
       rotation_q <= rotation;
       addr_q     <= addr;
       shorten_q  <= shorten;
-      uniform_q  <= !processed[slot_q][link_q.other];
+      uniform_q  <= !other_done;
       half_q     <= !link_q.upper;
       ctx_q      <= cfg.ctx;
       offset_q   <= cfg.offset;

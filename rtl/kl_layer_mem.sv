@@ -115,8 +115,8 @@ module kl_layer_mem
     end
   end
 
-  assign fe_llr_data = llr_rdata[fe_llr_ctx_q];
-  assign be_llr_data = llr_rdata[be_llr_ctx_q];
+  assign fe_llr_data = {1'b0, fe_llr_ctx_q} < (CTX_BITS + 1)'(CONTEXTS) ? llr_rdata[fe_llr_ctx_q] : '0;
+  assign be_llr_data = {1'b0, be_llr_ctx_q} < (CTX_BITS + 1)'(CONTEXTS) ? llr_rdata[be_llr_ctx_q] : '0;
 
   // messages, half A and half B
   for (genvar half = 0; half < Halves; half++) begin : g_half
@@ -190,6 +190,11 @@ module kl_layer_mem
   assert property (@(posedge clk) disable iff (!rst_n)
       !(fe_llr_en && be_llr_en && fe_llr_ctx == be_llr_ctx))
   else $error("kl_layer_mem: two reads of LLR context %0d in one cycle", fe_llr_ctx);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!fe_llr_en || fe_llr_ctx < CONTEXTS) && (!be_llr_en || be_llr_ctx < CONTEXTS) &&
+      (!ctx_wr_valid || ctx_wr.ctx < CONTEXTS))
+  else $error("kl_layer_mem: LLR context number past the last context");
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {

@@ -64,8 +64,9 @@ module kl_layer_syn
   logic unused;
 
   // walk over layers, passes and entries
-  assign dc = cfg.row_weight[layer_q];
-  assign ent_index = cfg.row_base[layer_q] + ENTRY_BITS'(edge_q);
+  assign dc = {1'b0, layer_q} < (ROW_BITS + 1)'(MAX_MB) ? cfg.row_weight[layer_q] : '0;
+  assign ent_index = ({1'b0, layer_q} < (ROW_BITS + 1)'(MAX_MB) ? cfg.row_base[layer_q] : '0) +
+      ENTRY_BITS'(edge_q);
   assign mark.first = edge_q == '0;
   assign mark.last = edge_q == dc - 1'b1;
   assign mark.final_entry = mark.last && {1'b0, pass_q} == cfg.q - 1'b1 &&
