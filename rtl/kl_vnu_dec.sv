@@ -26,50 +26,46 @@ module kl_vnu_dec
 
   typedef logic [PostBits-1:0] post_t;
 
-  kl_lane_ctl_t [Latency:1] ctl_q;
+  kl_lane_ctl_t [Latency:1] stage_ctl;
   logic load;
   logic first;
   logic track;
   logic track_first;
   logic capture;
-  kl_cost_t offset_q;
-  logic [LANES-1:0] shorten_q;
-  kl_lane_costs_t [3:1] cost_q;
+  kl_cost_t offset;
+  logic [LANES-1:0] shorten;
+  kl_lane_costs_t cost;
 
   if (Latency != 24) begin : g_latency_check
     $error("kl_vnu_dec: the decision is ready at stage 22, VNU_DEC_LATENCY must be 24");
   end
 
   // control
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctl_q <= '0;
-    end else begin
-      ctl_q <= {ctl_q[Latency-1:1], in_ctl};
-    end
-  end
+  kl_vnu_ctl #(
+      .Cfg   (Cfg),
+      .Stages(Latency)
+  ) u_ctl (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_ctl    (in_ctl),
+      .in_cost   (in_cost),
+      .in_shorten(in_shorten),
+      .in_offset (in_offset),
+      .stage_ctl (stage_ctl),
+      .load      (load),
+      .first     (first),
+      .offset    (offset),
+      .shorten   (shorten),
+      .cost      (cost)
+  );
 
-  assign load        = in_ctl.valid && in_ctl.beat == '0;
-  assign first       = ctl_q[1].valid && ctl_q[1].beat == '0;
-  assign track       = ctl_q[MinStage].valid;
-  assign track_first = track && ctl_q[MinStage].beat == '0;
-  assign capture     = ctl_q[MinStage+1].valid && ctl_q[MinStage+1].beat == BEAT_BITS'(MSG_LEN - 1);
+  assign track = stage_ctl[MinStage].valid;
+  assign track_first = track && stage_ctl[MinStage].beat == '0;
+  assign capture     = stage_ctl[MinStage+1].valid && stage_ctl[MinStage+1].beat == BEAT_BITS'(MSG_LEN - 1);
 
   always_comb begin
-    out_ctl       = ctl_q[Latency];
-    out_ctl.valid = ctl_q[Latency].valid && ctl_q[Latency].beat == '0;
-  end
-
-  // Held from beat 0 for the whole slot
-  always_ff @(posedge clk) begin
-    if (load) begin
-      offset_q  <= in_offset;
-      shorten_q <= in_shorten;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    cost_q <= {cost_q[2:1], in_cost};
+    out_ctl       = stage_ctl[Latency];
+    out_ctl.valid = stage_ctl[Latency].valid && stage_ctl[Latency].beat == '0;
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -93,8 +89,8 @@ module kl_vnu_dec
         .in_msg    (in_new[lane]),
         .in_uniform(1'b0),
         .first     (first),
-        .beat      (ctl_q[1].beat),
-        .offset    (offset_q),
+        .beat      (stage_ctl[1].beat),
+        .offset    (offset),
         .out_cost  (new_cost)
     );
 
@@ -106,15 +102,15 @@ module kl_vnu_dec
         .in_msg    (in_other[lane]),
         .in_uniform(in_uniform[lane]),
         .first     (first),
-        .beat      (ctl_q[1].beat),
-        .offset    (offset_q),
+        .beat      (stage_ctl[1].beat),
+        .offset    (offset),
         .out_cost  (other_cost)
     );
 
     // a-posteriori costs
     always_ff @(posedge clk) begin
       for (int j = 0; j < 4; j++) begin
-        post_q[j] <= post_t'(cost_q[3][lane][j]) + post_t'(new_cost[j]) + post_t'(other_cost[j]);
+        post_q[j] <= post_t'(cost[lane][j]) + post_t'(new_cost[j]) + post_t'(other_cost[j]);
       end
     end
 
@@ -145,10 +141,10 @@ module kl_vnu_dec
     always_ff @(posedge clk) begin
       if (track_first || (track && group_min_q < best_q)) begin
         best_q     <= group_min_q;
-        best_sym_q <= {ctl_q[MinStage].beat, group_index_q};
+        best_sym_q <= {stage_ctl[MinStage].beat, group_index_q};
       end
       if (track_first) begin
-        best_shorten_q <= shorten_q[lane];
+        best_shorten_q <= shorten[lane];
       end
     end
 
@@ -162,13 +158,6 @@ module kl_vnu_dec
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_ctl.valid && in_ctl.beat != BEAT_BITS'(MSG_LEN - 1)
-      |=> in_ctl.valid && in_ctl.beat == $past(
-      in_ctl.beat
-  ) + 1'b1)
-  else $error("kl_vnu_dec: a slot's beats must come on consecutive cycles");
-
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
     assert property (@(posedge clk) disable iff (!rst_n)
         load |-> in_new[lane].found != '0 && in_new[lane].found <= FOUND_BITS'(MSG_LEN))

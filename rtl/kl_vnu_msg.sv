@@ -24,15 +24,15 @@ module kl_vnu_msg
   localparam int unsigned MergeStage = 6;
   localparam int unsigned SumBits = COST_BITS + 1;
 
-  kl_lane_ctl_t [Latency:1] ctl_q;
+  kl_lane_ctl_t [Latency:1] stage_ctl;
   logic load;
   logic first;
   logic merge;
   logic merge_first;
   logic load_out;
-  kl_cost_t offset_q;
-  logic [LANES-1:0] shorten_q;
-  kl_lane_costs_t [3:1] cost_q;
+  kl_cost_t offset;
+  logic [LANES-1:0] shorten;
+  kl_lane_costs_t cost;
 
   if (Latency != 24) begin : g_latency_check
     $error(
@@ -41,32 +41,28 @@ module kl_vnu_msg
   end
 
   // control
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctl_q <= '0;
-    end else begin
-      ctl_q <= {ctl_q[Latency-1:1], in_ctl};
-    end
-  end
+  kl_vnu_ctl #(
+      .Cfg   (Cfg),
+      .Stages(Latency)
+  ) u_ctl (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_ctl    (in_ctl),
+      .in_cost   (in_cost),
+      .in_shorten(in_shorten),
+      .in_offset (in_offset),
+      .stage_ctl (stage_ctl),
+      .load      (load),
+      .first     (first),
+      .offset    (offset),
+      .shorten   (shorten),
+      .cost      (cost)
+  );
 
-  assign load = in_ctl.valid && in_ctl.beat == '0;
-  assign first = ctl_q[1].valid && ctl_q[1].beat == '0;
-  assign merge = ctl_q[MergeStage].valid;
-  assign merge_first = merge && ctl_q[MergeStage].beat == '0;
-  assign load_out    = ctl_q[MergeStage+1].valid && ctl_q[MergeStage+1].beat == BEAT_BITS'(MSG_LEN - 1);
-  assign out_ctl = ctl_q[Latency];
-
-  // Held from beat 0 for the whole slot
-  always_ff @(posedge clk) begin
-    if (load) begin
-      offset_q  <= in_offset;
-      shorten_q <= in_shorten;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    cost_q <= {cost_q[2:1], in_cost};
-  end
+  assign merge = stage_ctl[MergeStage].valid;
+  assign merge_first = merge && stage_ctl[MergeStage].beat == '0;
+  assign load_out    = stage_ctl[MergeStage+1].valid && stage_ctl[MergeStage+1].beat == BEAT_BITS'(MSG_LEN - 1);
+  assign out_ctl = stage_ctl[Latency];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     kl_cost_t [3:0] other_cost;
@@ -82,8 +78,8 @@ module kl_vnu_msg
         .in_msg    (in_other[lane]),
         .in_uniform(in_uniform[lane]),
         .first     (first),
-        .beat      (ctl_q[1].beat),
-        .offset    (offset_q),
+        .beat      (stage_ctl[1].beat),
+        .offset    (offset),
         .out_cost  (other_cost)
     );
 
@@ -91,7 +87,7 @@ module kl_vnu_msg
     always_ff @(posedge clk) begin
       for (int j = 0; j < 4; j++) begin
         logic [SumBits-1:0] sum;
-        sum = SumBits'(cost_q[3][lane][j]) + SumBits'(other_cost[j]);
+        sum = SumBits'(cost[lane][j]) + SumBits'(other_cost[j]);
         sum_q[j] <= sum > SumBits'(COST_MAX) ? kl_cost_t'(COST_MAX) : kl_cost_t'(sum);
       end
     end
@@ -111,25 +107,18 @@ module kl_vnu_msg
         .clk       (clk),
         .merge     (merge),
         .first     (merge_first),
-        .group_beat(ctl_q[MergeStage].beat),
+        .group_beat(stage_ctl[MergeStage].beat),
         .in_cost   (sorted_cost),
         .in_index  (sorted_index),
-        .in_shorten(shorten_q[lane]),
+        .in_shorten(shorten[lane]),
         .load_out  (load_out),
-        .out_index (ctl_q[Latency-1].beat),
+        .out_index (stage_ctl[Latency-1].beat),
         .out_pair  (out_pair[lane])
     );
   end
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_ctl.valid && in_ctl.beat != BEAT_BITS'(MSG_LEN - 1)
-      |=> in_ctl.valid && in_ctl.beat == $past(
-      in_ctl.beat
-  ) + 1'b1)
-  else $error("kl_vnu_msg: a slot's beats must come on consecutive cycles");
-
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
     assert property (@(posedge clk) disable iff (!rst_n)
         load && !in_uniform[lane] |-> in_other[lane].found != '0 && in_other[lane].found <= FOUND_BITS'(MSG_LEN))
