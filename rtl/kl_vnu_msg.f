@@ -1,0 +1,7 @@
+// Message path of the variable node unit
+rtl/kl_pkg.sv
+rtl/kl_vnu_lookup.sv
+rtl/kl_vnu_sort4.sv
+rtl/kl_vnu_top16.sv
+rtl/kl_vnu_ctl.sv
+rtl/kl_vnu_msg.sv
