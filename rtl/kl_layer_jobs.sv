@@ -228,7 +228,8 @@ module kl_layer_jobs
   else $error("kl_layer_jobs: entry response without a request");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      entry_rsp_valid |-> entry_rsp.entry.col < MAX_NB && entry_rsp.entry.row < MAX_MB)
+      entry_rsp_valid |-> {1'b0, entry_rsp.entry.col} < (COL_BITS + 1)'(MAX_NB) &&
+      {1'b0, entry_rsp.entry.row} < (ROW_BITS + 1)'(MAX_MB))
   else
     $error(
         "kl_layer_jobs: entry at row %0d, column %0d is outside the base matrix",

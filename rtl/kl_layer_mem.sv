@@ -192,8 +192,9 @@ module kl_layer_mem
   else $error("kl_layer_mem: two reads of LLR context %0d in one cycle", fe_llr_ctx);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!fe_llr_en || fe_llr_ctx < CONTEXTS) && (!be_llr_en || be_llr_ctx < CONTEXTS) &&
-      (!ctx_wr_valid || ctx_wr.ctx < CONTEXTS))
+      (!fe_llr_en || {1'b0, fe_llr_ctx} < (CTX_BITS + 1)'(CONTEXTS)) &&
+      (!be_llr_en || {1'b0, be_llr_ctx} < (CTX_BITS + 1)'(CONTEXTS)) &&
+      (!ctx_wr_valid || {1'b0, ctx_wr.ctx} < (CTX_BITS + 1)'(CONTEXTS)))
   else $error("kl_layer_mem: LLR context number past the last context");
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
