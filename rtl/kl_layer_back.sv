@@ -71,6 +71,7 @@ module kl_layer_back
   localparam int unsigned AtPass = 1;
   localparam int unsigned AtEdge = 2;
   localparam int unsigned AtIndex = 3;
+  localparam int unsigned AtShorten = AtIndex + 1;
   localparam int unsigned AtLlrRead = OUT_LLR_READ_AT;
   localparam int unsigned AtLlrData = AtLlrRead + 1;
   localparam int unsigned AtMsgRead = OUT_MSG_READ_AT;
@@ -186,8 +187,10 @@ module kl_layer_back
   assign cfg = slot_cfg[edge_q.slot];
 
   kl_layer_index #(
-      .Cfg(Cfg)
+      .Cfg         (Cfg),
+      .StageShorten(1'b1)
   ) u_index (
+      .clk     (clk),
       .col     (edge_q.link.col),
       .pass    (edge_q.pass),
       .shift   (edge_q.link.shift),
@@ -207,6 +210,7 @@ module kl_layer_back
 
   always_ff @(posedge clk) begin
     if (at[AtIndex]) place_q <= place;
+    if (at[AtShorten]) place_q.shorten <= place.shorten;
     if (at[AtLlrRead]) begin
       write_edge_q  <= edge_q;
       write_place_q <= place_q;

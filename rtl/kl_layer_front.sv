@@ -44,6 +44,7 @@ module kl_layer_front
   localparam int unsigned CtlDelay = 4;
   localparam int unsigned AtLookup = 0;
   localparam int unsigned AtIndex = 1;
+  localparam int unsigned AtShorten = AtIndex + 1;
   localparam int unsigned AtLlrRead = LLR_READ_AT - 1;
   localparam int unsigned AtLlrData = AtLlrRead + 1;
   localparam int unsigned AtMsgRead = MSG_READ_AT - 1;
@@ -152,8 +153,10 @@ module kl_layer_front
       processed[slot_q][link_q.other];
 
   kl_layer_index #(
-      .Cfg(Cfg)
+      .Cfg         (Cfg),
+      .StageShorten(1'b1)
   ) u_index (
+      .clk     (clk),
       .col     (link_q.col),
       .pass    (pass_index_q),
       .shift   (link_q.shift),
@@ -170,13 +173,13 @@ module kl_layer_front
     if (at[AtIndex]) begin
       rotation_q <= rotation;
       addr_q     <= addr;
-      shorten_q  <= shorten;
       uniform_q  <= !other_done;
       half_q     <= !link_q.upper;
       ctx_q      <= cfg.ctx;
       offset_q   <= cfg.offset;
       other_q    <= link_q.other;
     end
+    if (at[AtShorten]) shorten_q <= shorten;
   end
 
   // LLR read

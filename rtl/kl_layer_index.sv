@@ -4,9 +4,11 @@ module kl_layer_index
   import kl_layer_pkg::*;
 #(
     /* verilator lint_off UNUSEDPARAM */  // Cfg is carried for a uniform module interface
-    parameter kl_cfg_t Cfg = KL_CFG
+    parameter kl_cfg_t Cfg = KL_CFG,
     /* verilator lint_on UNUSEDPARAM */
+    parameter bit StageShorten = 1'b0
 ) (
+    input  logic                             clk,
     input  logic          [    COL_BITS-1:0] col,
     input  logic          [   PASS_BITS-1:0] pass,
     input  logic          [  SHIFT_BITS-1:0] shift,
@@ -27,6 +29,11 @@ module kl_layer_index
   logic [PASS_BITS-1:0] next;
   logic [LANES-1:0] wrapped_banks;
   logic [SYM_IDX_BITS-1:0] column_base;
+  logic [POS_BITS-1:0] lane_start;
+  logic [SYM_IDX_BITS-1:0] lane_base;
+  logic [Z_BITS-1:0] lane_z;
+  logic [SYM_IDX_BITS-1:0] lane_k;
+  logic [SYM_IDX_BITS-1:0] lane_info;
 
   // first VN of the pass in the column
   assign sum = {pass, BEAT_BITS'(0)} + SumBits'(shift);
@@ -46,15 +53,36 @@ module kl_layer_index
   // shortened lanes
   assign column_base = SYM_IDX_BITS'(col) * SYM_IDX_BITS'(z);
 
+  // A staged index gives the lane flags one cycle after the other outputs, because the
+  // path from the slot's code through the 16 lane sums misses the clock in one cycle.
+  if (StageShorten) begin : g_stage
+    always_ff @(posedge clk) begin
+      lane_start <= start;
+      lane_base  <= column_base;
+      lane_z     <= z;
+      lane_k     <= k;
+      lane_info  <= info;
+    end
+  end else begin : g_direct
+    logic unused_clk;
+
+    assign lane_start = start;
+    assign lane_base  = column_base;
+    assign lane_z     = z;
+    assign lane_k     = k;
+    assign lane_info  = info;
+    assign unused_clk = clk;
+  end
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [SumBits-1:0] position;
     logic [POS_BITS-1:0] wrapped;
     logic [SYM_IDX_BITS-1:0] vn;
 
-    assign position = SumBits'(start) + SumBits'(lane);
-    assign wrapped = position >= SumBits'(z) ? POS_BITS'(position - SumBits'(z)) : POS_BITS'(position);
-    assign vn = column_base + SYM_IDX_BITS'(wrapped);
-    assign shorten[lane] = vn >= info && vn < k;
+    assign position = SumBits'(lane_start) + SumBits'(lane);
+    assign wrapped = position >= SumBits'(lane_z) ? POS_BITS'(position - SumBits'(lane_z)) : POS_BITS'(position);
+    assign vn = lane_base + SYM_IDX_BITS'(wrapped);
+    assign shorten[lane] = vn >= lane_info && vn < lane_k;
   end
 
 endmodule

@@ -58,6 +58,7 @@ module kl_layer_mem
   kl_layer_index #(
       .Cfg(Cfg)
   ) u_ctx_wr_index (
+      .clk     (clk),
       .col     (ctx_wr.col),
       .pass    (PASS_BITS'(ctx_wr.word)),
       .shift   ('0),

@@ -106,6 +106,7 @@ module kl_layer_out
   kl_layer_index #(
       .Cfg(Cfg)
   ) u_index (
+      .clk     (clk),
       .col     (col_q),
       .pass    (word_q),
       .shift   ('0),

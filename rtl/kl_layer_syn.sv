@@ -127,6 +127,7 @@ module kl_layer_syn
   kl_layer_index #(
       .Cfg(Cfg)
   ) u_index (
+      .clk     (clk),
       .col     (link_q.col),
       .pass    (link_pass_q),
       .shift   (link_q.shift),
