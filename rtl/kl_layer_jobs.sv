@@ -158,13 +158,20 @@ module kl_layer_jobs
         slot_cfg[slot].mb <= code.mb;
         slot_cfg[slot].row_weight <= code.row_weight;
         slot_cfg[slot].e16 <= E16_BITS'(code.nb) * E16_BITS'(code.z >> (BEAT_BITS - 1));
-        slot_cfg[slot].k          <= (SYM_IDX_BITS'(code.nb) - SYM_IDX_BITS'(code.mb)) * SYM_IDX_BITS'(code.z);
         slot_cfg[slot].info <= SYM_IDX_BITS'(code.shorten);
       end
       if (state_q == LOAD_FETCH && slot_q == DSLOT_BITS'(slot)) begin
         if (!walk_done) slot_cfg[slot].row_base[walk_q[ROW_BITS-1:0]] <= walk_sum_q;
-        // info is loaded with S and becomes K - S once K is known
-        if (walk_q == '0) slot_cfg[slot].info <= slot_cfg[slot].k - slot_cfg[slot].info;
+        // info is loaded with S, K follows in the first fetch cycle and info becomes K - S
+        // in the second. K waits for the registered code because the product after the
+        // code table select misses the clock from the request port.
+        if (walk_q == (ROW_BITS + 1)'(0)) begin
+          slot_cfg[slot].k <= (SYM_IDX_BITS'(slot_cfg[slot].nb) - SYM_IDX_BITS'(slot_cfg[slot].mb)) *
+              SYM_IDX_BITS'(slot_cfg[slot].z);
+        end
+        if (walk_q == (ROW_BITS + 1)'(1)) begin
+          slot_cfg[slot].info <= slot_cfg[slot].k - slot_cfg[slot].info;
+        end
       end
     end
   end
