@@ -71,6 +71,7 @@ module kl_layer_back
   localparam int unsigned AtPass = 1;
   localparam int unsigned AtEdge = 2;
   localparam int unsigned AtIndex = 3;
+  localparam int unsigned AtShorten = AtIndex + 1;
   localparam int unsigned AtLlrRead = OUT_LLR_READ_AT;
   localparam int unsigned AtLlrData = AtLlrRead + 1;
   localparam int unsigned AtMsgRead = OUT_MSG_READ_AT;
@@ -186,8 +187,10 @@ module kl_layer_back
   assign cfg = slot_cfg[edge_q.slot];
 
   kl_layer_index #(
-      .Cfg(Cfg)
+      .Cfg         (Cfg),
+      .StageShorten(1'b1)
   ) u_index (
+      .clk     (clk),
       .col     (edge_q.link.col),
       .pass    (edge_q.pass),
       .shift   (edge_q.link.shift),
@@ -200,12 +203,14 @@ module kl_layer_back
       .shorten (place.shorten)
   );
 
-  assign place.uniform = !processed[edge_q.slot][edge_q.link.other];
+  assign place.uniform = {1'b0, edge_q.link.other} >= (ROW_BITS + 1)'(MAX_MB) ||
+      !processed[edge_q.slot][edge_q.link.other];
   assign place.ctx = cfg.ctx;
   assign place.offset = cfg.offset;
 
   always_ff @(posedge clk) begin
     if (at[AtIndex]) place_q <= place;
+    if (at[AtShorten]) place_q.shorten <= place.shorten;
     if (at[AtLlrRead]) begin
       write_edge_q  <= edge_q;
       write_place_q <= place_q;

@@ -44,6 +44,7 @@ module kl_layer_front
   localparam int unsigned CtlDelay = 4;
   localparam int unsigned AtLookup = 0;
   localparam int unsigned AtIndex = 1;
+  localparam int unsigned AtShorten = AtIndex + 1;
   localparam int unsigned AtLlrRead = LLR_READ_AT - 1;
   localparam int unsigned AtLlrData = AtLlrRead + 1;
   localparam int unsigned AtMsgRead = MSG_READ_AT - 1;
@@ -80,6 +81,7 @@ module kl_layer_front
   logic [BEAT_BITS-1:0] rotation_q;
   kl_bank_addr_t addr_q;
   logic [LANES-1:0] shorten_q;
+  logic other_done;
   logic uniform_q;
   logic half_q;
   logic [CTX_BITS-1:0] ctx_q;
@@ -147,10 +149,14 @@ module kl_layer_front
 
   // bank words and lane flags
   assign cfg = slot_cfg[slot_q];
+  assign other_done = {1'b0, link_q.other} < (ROW_BITS + 1)'(MAX_MB) &&
+      processed[slot_q][link_q.other];
 
   kl_layer_index #(
-      .Cfg(Cfg)
+      .Cfg         (Cfg),
+      .StageShorten(1'b1)
   ) u_index (
+      .clk     (clk),
       .col     (link_q.col),
       .pass    (pass_index_q),
       .shift   (link_q.shift),
@@ -167,13 +173,13 @@ module kl_layer_front
     if (at[AtIndex]) begin
       rotation_q <= rotation;
       addr_q     <= addr;
-      shorten_q  <= shorten;
-      uniform_q  <= !processed[slot_q][link_q.other];
+      uniform_q  <= !other_done;
       half_q     <= !link_q.upper;
       ctx_q      <= cfg.ctx;
       offset_q   <= cfg.offset;
       other_q    <= link_q.other;
     end
+    if (at[AtShorten]) shorten_q <= shorten;
   end
 
   // LLR read
