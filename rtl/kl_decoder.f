@@ -21,6 +21,7 @@ rtl/kl_perm.sv
 // check-node processors
 rtl/kl_cnp_pkg.sv
 rtl/kl_ecn.sv
+rtl/kl_cnp_rsv.sv
 rtl/kl_cnp_sched.sv
 rtl/kl_cnp_proc.sv
 rtl/kl_cnp.sv

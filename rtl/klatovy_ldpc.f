@@ -12,6 +12,7 @@ rtl/kl_intrinsic.sv
 rtl/kl_vnu_lookup.sv
 rtl/kl_vnu_sort4.sv
 rtl/kl_vnu_top16.sv
+rtl/kl_vnu_ctl.sv
 rtl/kl_vnu_msg.sv
 rtl/kl_vnu_dec.sv
 rtl/kl_vnu.sv
