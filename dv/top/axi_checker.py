@@ -80,6 +80,10 @@ class AxiChecker:
         self.cpl_response_cycles = []
         self.read_done_hooks = []
         self.write_done_hooks = []
+        self.ar_hooks = []
+        self.aw_hooks = []
+        self.r_beat_hooks = []
+        self.reset_hooks = []
         cocotb.start_soon(self._run())
 
     def _reset_counts(self):
@@ -114,6 +118,8 @@ class AxiChecker:
                 self.seen_reset = True
                 self.cycles_since_reset = 0
                 self._reset_counts()
+                for hook in self.reset_hooks:
+                    hook()
                 self._check_reset_quiet()
                 continue
             if not self.seen_reset:
@@ -166,6 +172,8 @@ class AxiChecker:
             self.outstanding_reads += 1
             if self.outstanding_reads > MAX_READS:
                 self.error(f"{self.outstanding_reads} read bursts outstanding, limit {MAX_READS}")
+            for hook in self.ar_hooks:
+                hook(fields["m_axi_arid"], fields["m_axi_araddr"], beats, self.cycles.now)
 
         valid, ready, fields = self._stable(self.aw)
         if valid and ready:
@@ -175,6 +183,8 @@ class AxiChecker:
             self.outstanding_writes += 1
             if self.outstanding_writes > MAX_WRITES:
                 self.error(f"{self.outstanding_writes} write bursts outstanding, limit {MAX_WRITES}")
+            for hook in self.aw_hooks:
+                hook(fields["m_axi_awid"], fields["m_axi_awaddr"], fields["m_axi_awlen"] + 1, self.cycles.now)
 
         self._write_data()
         self._read_data()
@@ -233,8 +243,11 @@ class AxiChecker:
             self.error(f"R beat with ID {fields['m_axi_rid']} and no burst outstanding")
             return
         burst = queue[0]
+        address = (burst[1] & ~(BEAT - 1)) + BEAT * (burst[3] - burst[0])
         burst[0] -= 1
         burst[2] |= fields["m_axi_rresp"] != 0
+        for hook in self.r_beat_hooks:
+            hook(fields["m_axi_rid"], address, fields["m_axi_rresp"], burst[0] == 0, self.cycles.now)
         if bool(fields["m_axi_rlast"]) != (burst[0] == 0):
             self.error(f"RLAST {fields['m_axi_rlast']} with {burst[0]} beats left")
         if burst[0] == 0 or fields["m_axi_rlast"]:

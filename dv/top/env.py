@@ -14,6 +14,7 @@ from pyuvm import uvm_agent, uvm_component, uvm_driver, uvm_env, uvm_scoreboard,
 
 from axi_checker import AxiChecker
 from axi_memory import Cycles, KlMemory, random_pause
+from cover import STATUS_POINTS, Cover, CoverMonitor, combine_points, decoded_frame_points
 from klmodel import job, ratematch
 from klmodel.encoder import encode
 from klmodel.job import Completion
@@ -50,6 +51,7 @@ class RegDriver(uvm_driver):
                 width = strobe.bit_length() - low
                 data = (item.data >> (8 * low)).to_bytes(4, "little")[:width]
                 await master.write(item.address + low, data)
+                self.env.monitor.register_write(item.address, item.data, strobe)
             else:
                 response = await master.read(item.address, 4)
                 item.result = int.from_bytes(response.data, "little")
@@ -122,6 +124,7 @@ class Scoreboard(uvm_scoreboard):
         self.records = []
         self.errors = []
         self.memory = None
+        self.cover = None
 
     def error(self, message):
         self.logger.error(message)
@@ -145,6 +148,8 @@ class Scoreboard(uvm_scoreboard):
         expected_phase = job.phase_of(position, size_log2)
         if record.phase != expected_phase:
             self.error(f"record {position} ({record}) has phase {record.phase}, expected {expected_phase}")
+        if record.status in STATUS_POINTS:
+            self.cover.hit(STATUS_POINTS[record.status])
         self.records.append(record)
 
     @staticmethod
@@ -193,7 +198,16 @@ class Scoreboard(uvm_scoreboard):
             problems.append("output buffer written by a job that writes none")
         return problems
 
+    def extract_phase(self):
+        try:
+            self._compare_all()
+        finally:
+            self.cover.write()
+
     def check_phase(self):
+        assert not self.errors, f"{len(self.errors)} scoreboard errors, first: {self.errors[0]}"
+
+    def _compare_all(self):
         found = self._match()
         matched = 0
         for jobs, alternatives in self.groups:
@@ -212,8 +226,16 @@ class Scoreboard(uvm_scoreboard):
             else:
                 matched += len(jobs)
                 self._check_codewords(jobs, results, found)
+                self._count(jobs, results)
         self.logger.info(f"{matched} of {self.expected_count} jobs match the model, {len(self.records)} records")
-        assert not self.errors, f"{len(self.errors)} scoreboard errors, first: {self.errors[0]}"
+
+    def _count(self, jobs, results):
+        for item, expected in zip(jobs, results):
+            points = list(getattr(expected, "cover", ()))
+            if item.submission.descriptor.op == job.DECODE and item.code is not None:
+                points += decoded_frame_points(item.code, expected)
+            for point in points:
+                self.cover.hit(point)
 
     def _check_codewords(self, jobs, results, found):
         """A zero syndrome means the output is the information part of a codeword."""
@@ -233,11 +255,29 @@ class Scoreboard(uvm_scoreboard):
                 self.error(f"tag {desc.tag}: status OK but the output is not the decoded codeword")
 
 
+class CoverJobModel(job.JobModel):
+    """The job model, with the saturation points of each COMBINE attached to its result."""
+
+    def run(self, submission):
+        desc = submission.descriptor
+        before = None
+        if desc.op == job.DECODE and desc.combine and self.harq.valid[desc.slot]:
+            before = self.harq.values[desc.slot].copy()
+        result = super().run(submission)
+        result.cover = []
+        if before is not None and result.slot_values is not None:
+            code = self.table.codes[desc.code]
+            staging = ratematch.rx(code, desc.rv, self.memory.read(desc.in_addr, desc.e_bits))
+            result.cover = combine_points(before, staging)
+        return result
+
+
 class KlEnv(uvm_env):
     def build_phase(self):
         self.dut = cocotb.top
         self.rng = np.random.default_rng(cocotb.RANDOM_SEED)
         self.cycles = Cycles(self.dut.clk, CLOCK_NS)
+        self.cover = Cover(self.logger)
         self.regs = RegAgent("regs", self)
         self.checker = ProtocolChecker("checker", self)
         self.scoreboard = Scoreboard("scoreboard", self)
@@ -251,7 +291,12 @@ class KlEnv(uvm_env):
         for port in ("s_axil", "m_axi"):
             logging.getLogger(f"cocotb.{dut._name}.{port}").setLevel(logging.WARNING)
         self.scoreboard.memory = self.memory
-        self.model = job.JobModel(self.memory)
+        self.scoreboard.cover = self.cover
+        self.model = CoverJobModel(self.memory)
+
+    def start_of_simulation_phase(self):
+        self.monitor = CoverMonitor(self)
+        self.monitor.attach(self.checker.checker)
 
     def set_backpressure(self, probability):
         channels = list(self.memory.channels().values())

@@ -96,6 +96,7 @@ class ProgramCodeSeq(RegSequence):
         if self.commit:
             await self.write(job.CODE_CTRL, job.CODE_COMMIT)
             self.status = await wait_not_busy(self)
+            self.env.cover.commit_status(self.status)
 
 
 async def wait_not_busy(sequence):
@@ -163,6 +164,7 @@ class PostSeq(RegSequence):
                 continue
             for desc in pending[:room]:
                 self.env.memory.write(state.base + job.DESC_BYTES * state.head, desc.pack())
+                self.env.monitor.stage(self.ring, state.head, desc)
                 self.indices.append(state.head)
                 state.head = (state.head + 1) % size
             pending = pending[room:]

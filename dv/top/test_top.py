@@ -1,5 +1,6 @@
 """Top-level tests of klatovy_ldpc, run on the simulator (or Verilator with KL_SIM=verilator)."""
 
+import json
 import os
 from pathlib import Path
 
@@ -19,10 +20,23 @@ REWRITE = {"COCOTB_REWRITE_ASSERTION_FILES": "top_tests.py env.py sequences.py a
 
 
 def run(testcase, seed=1, timeout_s=1200, extra_env=None):
-    return kl_sim.run_cocotb(
-        TOPLEVEL, SOURCES, "top_tests", HERE, BUILD / testcase, seed=seed,
-        testcase=testcase, timeout_s=timeout_s, extra_env={**REWRITE, **(extra_env or {})},
-    )
+    try:
+        return kl_sim.run_cocotb(
+            TOPLEVEL, SOURCES, "top_tests", HERE, BUILD / testcase, seed=seed,
+            testcase=testcase, timeout_s=timeout_s, extra_env={**REWRITE, **(extra_env or {})},
+        )
+    finally:
+        print_cover(BUILD / testcase)
+
+
+def print_cover(folder):
+    files = sorted(folder.glob("*/cover.json"), key=lambda path: path.stat().st_mtime)
+    if not files:
+        print(f"no cover points written under {folder}")
+        return
+    counts = json.loads(files[-1].read_text())
+    hit = {name: count for name, count in counts.items() if count}
+    print(f"cover points hit in {files[-1]}: " + ", ".join(f"{name} {count}" for name, count in hit.items()))
 
 
 pytestmark = pytest.mark.top
@@ -105,3 +119,4 @@ def test_throughput():
 @pytest.mark.slow
 def test_acceptance_200_frames():
     run("AcceptanceTest", timeout_s=7200)
+

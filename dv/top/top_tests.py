@@ -295,6 +295,7 @@ class RegisterTest(KlBaseTest):
                 await self.write(job.CODE_CTRL, job.CODE_COMMIT)
                 status = await self.read(job.CODE_STATUS)
                 assert status == 1 | codes.BUSY << 4, f"{name}: second COMMIT gives CODE_STATUS {status:#x}"
+                self.env.cover.commit_status(status)
                 assert (await self.read(job.CODE_VALID)) >> slot & 1
 
     async def wait_code_idle(self):
