@@ -103,7 +103,8 @@ class _LatencyRead(AxiRamRead):
             r.rid = arid
             r.rlast = beat == length - 1
             if _overlaps(address, BEAT, self.owner.read_errors):
-                r.rresp = AxiResp.SLVERR
+                decode_error = _overlaps(address, BEAT, self.owner.decode_errors)
+                r.rresp = AxiResp.DECERR if decode_error else AxiResp.SLVERR
                 r.rdata = 0
             else:
                 r.rresp = AxiResp.OKAY
@@ -179,6 +180,8 @@ class KlMemory(Memory):
         self.read_latency = 0
         self.write_response_delay = 0
         self.read_errors = []
+        # the part of read_errors that answers DECERR instead of SLVERR
+        self.decode_errors = []
         self.write_errors = []
         self.slow_regions = []
         self.errors = []

@@ -120,3 +120,15 @@ def test_throughput():
 def test_acceptance_200_frames():
     run("AcceptanceTest", timeout_s=7200)
 
+
+def test_decode_corners():
+    run("DecodeCornerTest")
+
+
+def test_queue_corners():
+    run("QueueCornerTest")
+
+
+def test_abort_phases():
+    run("AbortPhaseTest")
+

@@ -5,7 +5,7 @@ import os
 import cocotb
 import numpy as np
 import pyuvm
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, Event, RisingEdge
 from pyuvm import uvm_test
 
 from env import CANARY, GUARD_BYTES, ExpectedJob, KlEnv, RingState, syndrome
@@ -202,6 +202,25 @@ class KlBaseTest(uvm_test):
         self.env.checker.checker.read_done_hooks.append(hook)
         await done.wait()
         self.env.checker.checker.read_done_hooks.remove(hook)
+
+    async def wait_write_start(self, awid, address):
+        """Waits until a write burst of the given ID starts at or after an address."""
+        started = Event()
+
+        def hook(burst_id, burst_address, beats, cycle):
+            if burst_id == awid and burst_address + 16 * beats > address:
+                started.set()
+
+        self.env.checker.checker.aw_hooks.append(hook)
+        await started.wait()
+        self.env.checker.checker.aw_hooks.remove(hook)
+
+    def read_error(self, desc, response="slverr"):
+        """Makes the LLR byte in the middle of a decode job's input answer with an error."""
+        middle = desc.in_addr + desc.e_bits // 2
+        self.env.memory.read_errors.append((middle, middle + 1))
+        if response == "decerr":
+            self.env.memory.decode_errors.append((middle, middle + 1))
 
     async def wait_ring_tail(self, ring, index):
         offset = ring * job.RING_STRIDE
@@ -788,3 +807,178 @@ class ThroughputTest(KlBaseTest):
         with open(os.environ.get("KL_THROUGHPUT_FILE", "throughput.txt"), "w") as handle:
             handle.write(f"{per_frame:.1f}\n")
         assert per_frame <= THROUGHPUT_TARGET, f"{per_frame:.0f} cycles per frame, target {THROUGHPUT_TARGET}"
+
+
+@pyuvm.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+class DecodeCornerTest(KlBaseTest):
+    """Row weight 12 then 3 on punctured and shortened codes, first-iteration and 30-iteration frames, fetch errors."""
+
+    code_names = ("n192_r12", "n384_r56", "n384_r13")
+
+    async def body(self):
+        memory = self.env.memory
+        code = codes.load("n192_r12")
+
+        # row weight 12 then 3, both codes with punctured and shortened symbols
+        await self.post(0, [self.noisy_decode("n384_r56", 4.0, slot=0, iter_limit=3),
+                            self.noisy_decode("n384_r13", 3.0, rv=1, slot=1, iter_limit=3)])
+        await self.wait_for_completions()
+
+        # a noise-free frame stops after iteration 1, a hopeless one runs to the limit of 30
+        _, word, _ = frame(code, 0, code.buf_len, CLEAN_EBN0, self.rng)
+        clean = llr_bytes(noise_free_llrs(sent_bits(code, 0, code.buf_len, word)), self.rng)
+        hopeless = non_converging_llrs(code, 1, code.buf_len, job.MAX_ITER, self.env.model.cnp_offset, self.rng)
+        await self.post(1, [self.decode_descriptor(code, clean, slot=2, iter_limit=1),
+                            self.decode_descriptor(code, hopeless, rv=1, slot=3, iter_limit=job.MAX_ITER)])
+
+        # SLVERR mid-fetch on a NEW, so the COMBINE behind it acts as NEW, then DECERR mid-fetch on a COMBINE
+        new = self.noisy_decode("n192_r12", 2.0, rv=0, slot=4)
+        self.read_error(new[0])
+        combine = self.noisy_decode("n192_r12", 2.0, rv=2, slot=4, combine=1)
+        broken = self.noisy_decode("n192_r12", 2.0, rv=1, slot=4, combine=1)
+        self.read_error(broken[0], "decerr")
+        last = self.noisy_decode("n192_r12", 2.0, rv=3, slot=4, combine=1)
+        await self.post(2, [new, combine, broken, last])
+
+        # a write error on the output
+        failing = self.noisy_decode("n192_r12", CLEAN_EBN0, slot=5)
+        memory.write_errors.append((failing[0].out_addr + 4, failing[0].out_addr + 5))
+        await self.post(3, [failing])
+        await self.wait_for_completions()
+
+        valid = await self.read(job.SLOT_VALID)
+        expected = self.env.model.harq.valid_mask()
+        assert valid == expected, f"SLOT_VALID {valid:#010x}, expected {expected:#010x}"
+
+
+@pyuvm.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+class QueueCornerTest(KlBaseTest):
+    """A full completion ring, strict ring priority, a flush and a descriptor read error."""
+
+    cpl_size_log2 = 2
+
+    def bad_descriptor(self, **fields):
+        desc, canary = self.noisy_decode("n192_r12", CLEAN_EBN0, slot=0)
+        for name, value in fields.items():
+            setattr(desc, name, value)
+        return desc, canary
+
+    async def body(self):
+        env = self.env
+
+        # five records that need no data, against a 4-entry completion ring that nobody drains
+        bad = [self.bad_descriptor(op=2), self.bad_descriptor(iter_limit=31), self.bad_descriptor(e_bits=0),
+               self.bad_descriptor(code=7), self.bad_descriptor(op=job.ENCODE, code=9)]
+        await self.post(0, bad)
+        await ClockCycles(env.dut.clk, 600)
+        head = await self.read(job.CPL_HEAD)
+        assert head == 3, f"CPL_HEAD {head} with a 4-entry ring that software has not drained"
+        await self.wait_for_completions()
+
+        # ring 3 fills the block while completions are held, then rings 2, 1 and 0 post one job each
+        await self.write(job.CPL_CTRL, 0)
+        low = [self.noisy_decode("n192_r12", CLEAN_EBN0, rv=number % 4, slot=number, iter_limit=2)
+               for number in range(12)]
+        await self.post(3, low)
+        await ClockCycles(env.dut.clk, 3000)
+        for ring in (2, 1, 0):
+            await self.post(ring, [self.noisy_decode("n192_r12", CLEAN_EBN0, slot=16 + ring, iter_limit=2)])
+            await ClockCycles(env.dut.clk, 50)
+        waiting = [(ring, trace.index) for ring in range(job.RINGS) for trace in env.monitor.pending[ring]]
+        rings = sorted({ring for ring, _ in waiting})
+        assert len(rings) > 1 and rings[-1] == 3, f"only rings {rings} wait while completions are held"
+        await self.write(job.CPL_CTRL, 1)
+        await self.wait_for_completions()
+        order = [entry for entry in env.monitor.read_order if entry in waiting]
+        assert order == sorted(waiting), f"descriptors waiting together were read as {order}, not by ring priority"
+
+        # a disabled ring flushed: every descriptor completes FLUSHED
+        await self.setup_ring(3, enable=False)
+        items = [self.noisy_decode("n192_r12", CLEAN_EBN0, slot=20 + number) for number in range(2)]
+        await self.post(3, items, flushed=True)
+        await FlushSeq(env, 1 << 3).run()
+        await self.wait_for_completions()
+
+        # a descriptor read error disables its ring until software enables it again
+        state = env.software.rings[2]
+        bad_address = state.base + job.DESC_BYTES * ((state.head + 1) % (1 << state.size_log2))
+        env.memory.read_errors.append((bad_address, bad_address + job.DESC_BYTES))
+        items = [self.noisy_decode("n192_r12", CLEAN_EBN0, slot=24 + number) for number in range(3)]
+        jobs = await self.post(2, items, expect=False)
+        self.expect_run(jobs[:1])
+        jobs[1].submission.desc_error = True
+        self.expect_run(jobs[1:2])
+        await self.wait_for_completions()
+        assert self.irq_seen & job.IRQ_DESC_ERR, "IRQ_STATUS.DESC_ERR not set by the descriptor read error"
+        env.memory.read_errors.clear()
+        await self.write(job.RING_CTRL + 2 * job.RING_STRIDE, 1)
+        self.expect_run(jobs[2:])
+
+
+@pyuvm.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+class AbortPhaseTest(KlBaseTest):
+    """Aborts while decoding, during the fetch, while waiting for the slot and during unload."""
+
+    late_cycles = 3000
+    decode_cycles = 1500
+
+    async def abort_decoding(self, slot):
+        """Aborts a frame that would run 30 iterations, a set time after its LLRs have arrived."""
+        env = self.env
+        code = codes.load("n192_r12")
+        data = non_converging_llrs(code, 0, code.buf_len, job.MAX_ITER, env.model.cnp_offset, self.rng)
+        busy = self.decode_descriptor(code, data, slot=slot, iter_limit=job.MAX_ITER)
+        jobs = await self.post(0, [busy], expect=False)
+        await self.wait_read_done(busy[0].in_addr, busy[0].e_bits)
+        await ClockCycles(env.dut.clk, self.decode_cycles)
+        await AbortSeq(env, busy[0].tag).run()
+        self.expect_run(jobs, job.ABORT_DECODING)
+        await self.wait_for_completions()
+
+    async def body(self):
+        env = self.env
+        memory = env.memory
+
+        await self.abort_decoding(slot=1)
+
+        # during the fetch of a NEW on the now valid slot: the second half of its LLRs comes late,
+        # the slot loses its valid bit, and the COMBINE behind acts as NEW
+        fetching = self.noisy_decode("n192_r12", 2.0, slot=1)
+        desc = fetching[0]
+        memory.slow_regions.append((desc.in_addr + desc.e_bits // 2, desc.in_addr + desc.e_bits, self.late_cycles))
+        behind = self.noisy_decode("n192_r12", 2.0, rv=2, slot=1, combine=1)
+        jobs = await self.post(1, [fetching, behind], expect=False)
+        await self.wait_read_done(desc.in_addr, 1)
+        await AbortSeq(env, desc.tag).run()
+        self.expect_run(jobs[:1], job.ABORT_FETCH)
+        self.expect_run(jobs[1:])
+        await self.wait_for_completions()
+
+        # while waiting for the slot that a slow fetch holds
+        holder = self.noisy_decode("n192_r12", 2.0, slot=4)
+        memory.slow_regions.append((holder[0].in_addr, holder[0].in_addr + holder[0].e_bits, self.late_cycles))
+        waiting = self.noisy_decode("n192_r12", 2.0, rv=1, slot=4)
+        after = self.noisy_decode("n192_r12", 2.0, rv=2, slot=4, combine=1)
+        jobs = await self.post(2, [holder, waiting, after], expect=False)
+        await self.wait_ring_tail(2, jobs[1].submission.index)
+        await AbortSeq(env, waiting[0].tag).run()
+        self.expect_run(jobs[:1])
+        self.expect_run(jobs[1:2], job.ABORT_QUEUED)
+        self.expect_run(jobs[2:])
+        await self.wait_for_completions()
+
+        # during unload: the output write's response is held, so the abort lands before the record
+        memory.write_response_delay = 400
+        unloading = self.noisy_decode("n192_r12", CLEAN_EBN0, slot=6)
+        jobs = await self.post(3, [unloading], expect=False)
+        await self.wait_write_start(1, unloading[0].out_addr)
+        await AbortSeq(env, unloading[0].tag).run()
+        await AbortSeq(env, 0xFFFF).run()
+        self.expect_run(jobs)
+        await self.wait_for_completions()
+        memory.write_response_delay = 0
+
+        valid = await self.read(job.SLOT_VALID)
+        expected = env.model.harq.valid_mask()
+        assert valid == expected, f"SLOT_VALID {valid:#010x}, expected {expected:#010x}"
+
