@@ -132,3 +132,7 @@ def test_queue_corners():
 def test_abort_phases():
     run("AbortPhaseTest")
 
+
+@pytest.mark.known_issue("an abort in the first iteration fires the VNU found-count assertions")
+def test_abort_first_iteration():
+    run("AbortFirstIterationTest")

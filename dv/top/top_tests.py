@@ -982,3 +982,14 @@ class AbortPhaseTest(KlBaseTest):
         expected = env.model.harq.valid_mask()
         assert valid == expected, f"SLOT_VALID {valid:#010x}, expected {expected:#010x}"
 
+
+@pyuvm.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+class AbortFirstIterationTest(AbortPhaseTest):
+    """An abort 400 cycles after the LLRs arrive, in the first iteration, and one more frame after it."""
+
+    decode_cycles = 400
+
+    async def body(self):
+        await self.abort_decoding(slot=1)
+        await ClockCycles(self.env.dut.clk, 600)
+        await self.post(0, [self.noisy_decode("n192_r12", 2.0, slot=2, iter_limit=4)])
