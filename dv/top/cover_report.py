@@ -5,7 +5,9 @@ import json
 import sys
 from pathlib import Path
 
-from cover import POINTS
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from cover import POINTS  # noqa: E402
 
 
 def main():
