@@ -1,0 +1,210 @@
+Top-level test plan
+===================
+
+The top-level testbench in ``dv/top`` sees Klatovy-LDPC only at its ports, as
+software and the system do. It programs codes and rings over AXI4-Lite, places
+descriptors, LLRs and output buffers in an AXI4 memory model, and reads the
+completion ring back. The memory has a read latency, random backpressure on
+every channel, slow regions, delayed write responses and address ranges that
+answer SLVERR or DECERR. Every completion record and every output buffer,
+including the guard bytes behind it, is compared with the job model
+(``klmodel.job``), which predicts each job from the specification. Where the
+specification leaves an order free, as for two rings posting to one HARQ slot,
+the scoreboard accepts each legal result. Protocol checkers watch both AXI
+ports on every cycle, and the design's own assertions fail the run.
+
+The tests were written from the interface specification, the algorithm and
+fixed-point sections of the design document, and the requirements. The RTL
+was not read.
+
+Cover points
+------------
+
+Each run counts the cover points below from what the testbench sends and what
+it sees at the ports and in memory. A point about the contents of a decoded
+frame or a HARQ slot counts only when the job's record and output matched the
+model. The counts are
+printed at the end of the run and written to ``cover.json`` in the run's build
+folder (``build/top/<test>/<simulator>/cover.json``). The merged report lists
+every point with its total and the runs that hit it, and exits non-zero if a
+point was not hit or no run was found::
+
+   python3 dv/top/cover_report.py build/top
+
+The test named for each point is a short one that ``make test`` and
+``make coverage`` both run. The counts are those of one run of that test on
+the simulator with seed 1. Other tests hit many of the points too, and the
+merged report shows them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Point
+     - Counted when
+     - Test (count)
+   * - ``punctured_all_zero_llrs``
+     - A decoded frame (OK or DECODE_FAIL) has a symbol, other than a
+       shortened one, whose six soft LLRs are all 0. Punctured symbols always
+       are, and so are symbols that the redundancy version did not send.
+     - DecodeCornerTest (2)
+   * - ``shortened_bit_exact``
+     - A decoded frame of a code with S > 0 matched the model bit for bit.
+     - DecodeCornerTest (2)
+   * - ``row_weight_12_then_3``
+     - The block starts the LLR fetch of a job whose code has row weight 3
+       right after one whose code has row weight 12.
+     - DecodeCornerTest (1)
+   * - ``slot_in_flight_new_then_combine``
+     - The block reads the descriptor of a COMBINE while a NEW on the same slot
+       has been read and has no record yet.
+     - HarqTest (2)
+   * - ``slot_in_flight_combine_then_combine``
+     - The same with a COMBINE ahead of the COMBINE.
+     - HarqTest (2)
+   * - ``llr_fetch_slverr_mid``
+     - An LLR read beat answers SLVERR after earlier beats of the same job
+       answered OKAY and before the beat that holds its last byte.
+     - DecodeCornerTest (1)
+   * - ``llr_fetch_decerr_mid``
+     - The same with DECERR.
+     - DecodeCornerTest (1)
+   * - ``abort_slot_wait``
+     - ABORT names a decode job whose descriptor was read, whose fetch has not
+       started, and whose slot is held by a job read before it.
+     - AbortPhaseTest (1)
+   * - ``abort_fetch``
+     - ABORT names a job whose LLR fetch has started and whose last LLR beat
+       has not arrived.
+     - AbortPhaseTest (1)
+   * - ``abort_decoding``
+     - ABORT names a job whose LLRs have all arrived and whose output write
+       has not started.
+     - AbortPhaseTest (1)
+   * - ``abort_unload``
+     - ABORT names a job whose output write burst has started and whose
+       record has not been answered.
+     - AbortPhaseTest (1)
+   * - ``combine_saturates_pos``, ``combine_saturates_neg``
+     - A COMBINE onto a valid slot has a position where the slot value plus
+       the staging value exceeds 127, or falls below -127.
+     - HarqTest (2 each)
+   * - ``cpl_ring_full``
+     - A record's write response leaves the completion ring full (CPL_HEAD + 1
+       equals CPL_TAIL), counted once until software frees an entry.
+     - QueueCornerTest (2)
+   * - ``refuse_<reason>``
+     - CODE_STATUS.REASON reads that reason after a commit, one point for
+       each of the ten reasons (``refuse_dimensions`` to ``refuse_busy``).
+     - RegisterTest (1 to 7 each)
+   * - ``status_<name>``
+     - A completion record with that status is read from the ring, one point
+       for each of the nine statuses (``status_ok`` to ``status_flushed``).
+     - DecodeCornerTest, QueueCornerTest, AbortPhaseTest
+   * - ``ring0_preempts_lower`` to ``ring2_preempts_lower``
+     - The block reads a descriptor of that ring while an enabled lower ring
+       holds an unflushed descriptor that was posted earlier and not yet read.
+     - QueueCornerTest (1 each)
+   * - ``syndrome_zero_iteration_1``
+     - A decode job completes OK with ITERATIONS = 1.
+     - DecodeCornerTest (1)
+   * - ``iteration_limit_30``
+     - A decode job completes DECODE_FAIL with ITERATIONS = 30.
+     - DecodeCornerTest (1)
+
+The tests that the table names set up their cases as follows.
+
+* DecodeCornerTest posts an n384_r56 frame (Z = 16, row weight 12, P = 16,
+  S = 32) and an n384_r13 frame (row weight 3, P = 16, S = 16) on one ring. It
+  then decodes a noise-free n192_r12 frame with ITER = 1 and a frame that the
+  model fails to decode in 30 iterations with ITER = 30. A NEW whose middle
+  LLR answers SLVERR is followed on its slot by a COMBINE, which must act as
+  NEW, and by a COMBINE whose middle LLR answers DECERR, which must leave the
+  slot as it was. An output write that answers SLVERR completes WRITE_ERR.
+* QueueCornerTest posts five descriptors that need no data (BAD_DESC and
+  BAD_CODE) against a completion ring of four entries that software does not
+  drain, and checks that CPL_HEAD stops at 3. For priority it disables the
+  completion ring, so that jobs cannot leave the block, posts twelve jobs on
+  ring 3 and then one job on each of rings 2, 1 and 0. Once the completion
+  ring is enabled again, the descriptors that were waiting together must be
+  read in ring order. It also flushes a disabled ring and lets a descriptor
+  read fail on ring 2.
+* AbortPhaseTest aborts a 30-iteration frame 1,500 cycles after its LLRs
+  arrived, a NEW whose second half of LLRs is held back 3,000 cycles, a NEW
+  waiting behind a slow fetch on its slot, and a job whose output write
+  response is held back 400 cycles, where the abort must have no effect.
+
+Invariants and corner cases
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Requirement
+     - Checked by
+   * - Every message holds 16 distinct symbols in cost order, with the first
+       cost at 0
+     - The design's own assertions in every top-level run. At the ports it is
+       seen only through bit-exact outputs, iteration counts and syndrome
+       weights of every decoded frame.
+   * - A zero syndrome ends decoding, and the output is then a codeword
+     - Every top-level run: the scoreboard re-encodes the output of each OK
+       job with the model's encoder and checks H c = 0 with galois.
+   * - Soft combining saturates and never wraps
+     - HarqTest (repetition and combining far past 127), and
+       ``combine_saturates_*``
+   * - Every descriptor completes exactly once
+     - Every top-level run: each record is matched to one descriptor by ring,
+       index and tag, and a second record or a missing one fails the run.
+   * - Fully punctured symbols with all-zero LLRs (64-way ties)
+     - DecodeCornerTest, PunctureShortenTest (all-zero LLR frames)
+   * - Shortened symbols pinned to zero
+     - DecodeCornerTest, PunctureShortenTest, AcceptanceTest
+   * - Row weight 12 and row weight 3 in back-to-back jobs
+     - DecodeCornerTest, RowWeightTest
+   * - Two in-flight descriptors on one soft-buffer slot
+     - HarqTest (one ring bit-exact, two rings with either order accepted),
+       DecodeCornerTest, AbortPhaseTest
+   * - An AXI error response in the middle of a fetch
+     - DecodeCornerTest (SLVERR and DECERR), ReadErrorTest
+   * - An abort during decoding
+     - AbortPhaseTest, AbortTest, AbortFirstIterationTest
+   * - 200 frames across four codes equal to the model
+     - AcceptanceTest (``make test-slow``)
+   * - Encoded words are codewords and decode in one iteration
+     - EncodeTest
+   * - 3,600 cycles per frame at 6 iterations on n192_r12
+     - ThroughputTest (``make test-slow``)
+   * - Reset in mid-traffic and an access in the first cycle after it
+     - ResetTest
+
+Known failures
+--------------
+
+AbortFirstIterationTest aborts an n192_r12 frame 400 cycles after its last
+LLR beat. By the design document's budget (a load of about 650 cycles and 384
+cycles an iteration) this is in the first iteration. The record (ABORTED,
+COMBINED = 1) and the frame after it match the model, but the design's
+found-count assertions in ``kl_vnu_msg`` or ``kl_vnu_dec`` fire in 11 lanes up
+to about 180 cycles after the abort, so the run fails. The same abort 1,500
+cycles after the LLRs arrive passes. The test is marked ``known_issue``.
+
+Not covered
+-----------
+
+* The invariant on messages is not observed at the ports. It rests on the
+  design's assertions and on the unit testbenches.
+* ``row_weight_12_then_3`` is counted in fetch order. Which frames share the
+  decoder at a time is not visible at the ports.
+* ``ringN_preempts_lower`` cannot tell a lower ring that waits for a held slot
+  from one that is eligible, so a count in other tests does not by itself
+  show priority. Only QueueCornerTest checks the read order.
+* ``cpl_ring_full`` shows that the ring became full, not that a completion was
+  ready while it was.
+* An abort racing a completion record in the same cycle, an abort during an
+  encode, RING_HEAD written during a descriptor fetch, SLOT_INVALIDATE while a
+  job holds the slot, and a W1C clear in the same cycle as a hardware set are
+  not aimed at by any test. They may occur by chance in random timing.
+* A reset with AXI bursts outstanding is only tested with the memory reset
+  together with the block.
