@@ -136,3 +136,7 @@ def test_abort_phases():
 @pytest.mark.known_issue("an abort in the first iteration fires the VNU found-count assertions")
 def test_abort_first_iteration():
     run("AbortFirstIterationTest")
+
+
+def test_race_corners():
+    run("RaceCornerTest")

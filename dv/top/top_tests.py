@@ -993,3 +993,43 @@ class AbortFirstIterationTest(AbortPhaseTest):
         await self.abort_decoding(slot=1)
         await ClockCycles(self.env.dut.clk, 600)
         await self.post(0, [self.noisy_decode("n192_r12", 2.0, slot=2, iter_limit=4)])
+
+
+@pyuvm.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+class RaceCornerTest(KlBaseTest):
+    """SLOT_INVALIDATE while a job holds the slot, and an abort of an encode job that is writing its output."""
+
+    async def body(self):
+        env = self.env
+        memory = env.memory
+        code = codes.load("n192_r12")
+
+        # the invalidate waits until the NEW releases its slot, so the COMBINE behind it acts as NEW
+        await self.post(0, [self.noisy_decode("n192_r12", 2.0, slot=8)])
+        await self.wait_for_completions()
+        holder = self.noisy_decode("n192_r12", 2.0, rv=1, slot=8)
+        memory.slow_regions.append((holder[0].in_addr, holder[0].in_addr + holder[0].e_bits, 2000))
+        combine = self.noisy_decode("n192_r12", 2.0, rv=2, slot=8, combine=1)
+        jobs = await self.post(0, [holder, combine], expect=False)
+        await self.wait_ring_tail(0, jobs[0].submission.index)
+        await self.write(job.SLOT_INVALIDATE, 8)
+        valid = await self.read(job.SLOT_VALID)
+        assert valid >> 8 & 1, f"SLOT_INVALIDATE cleared slot 8 while a job held it, SLOT_VALID {valid:#010x}"
+        self.expect_run(jobs[:1])
+        env.model.harq.invalidate(8)
+        self.expect_run(jobs[1:])
+        await self.wait_for_completions()
+
+        # an abort that reaches an encode job while it writes its output has no effect
+        memory.write_response_delay = 300
+        desc, canary = self.encode_descriptor(code, self.rng.integers(0, 64, size=code.info_symbols), 1, 1500)
+        jobs = await self.post(1, [(desc, canary)], expect=False)
+        await self.wait_write_start(2, desc.out_addr)
+        await AbortSeq(env, desc.tag).run()
+        self.expect_run(jobs)
+        await self.wait_for_completions()
+        memory.write_response_delay = 0
+
+        valid = await self.read(job.SLOT_VALID)
+        expected = env.model.harq.valid_mask()
+        assert valid == expected, f"SLOT_VALID {valid:#010x}, expected {expected:#010x}"
