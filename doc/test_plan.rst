@@ -170,6 +170,10 @@ Invariants and corner cases
      - DecodeCornerTest (SLVERR and DECERR), ReadErrorTest
    * - An abort during decoding
      - AbortPhaseTest, AbortTest, AbortFirstIterationTest
+   * - An abort of a job that is unloading or encoding has no effect
+     - AbortPhaseTest, RaceCornerTest
+   * - SLOT_INVALIDATE while a job holds the slot waits for its release
+     - RaceCornerTest
    * - 200 frames across four codes equal to the model
      - AcceptanceTest (``make test-slow``)
    * - Encoded words are codewords and decode in one iteration
@@ -202,9 +206,8 @@ Not covered
   show priority. Only QueueCornerTest checks the read order.
 * ``cpl_ring_full`` shows that the ring became full, not that a completion was
   ready while it was.
-* An abort racing a completion record in the same cycle, an abort during an
-  encode, RING_HEAD written during a descriptor fetch, SLOT_INVALIDATE while a
-  job holds the slot, and a W1C clear in the same cycle as a hardware set are
-  not aimed at by any test. They may occur by chance in random timing.
+* An abort racing a completion record in the same cycle, RING_HEAD written
+  during a descriptor fetch, and a W1C clear in the same cycle as a hardware
+  set are not aimed at by any test. They may occur by chance in random timing.
 * A reset with AXI bursts outstanding is only tested with the memory reset
   together with the block.
