@@ -169,7 +169,7 @@ Invariants and corner cases
    * - An AXI error response in the middle of a fetch
      - DecodeCornerTest (SLVERR and DECERR), ReadErrorTest
    * - An abort during decoding
-     - AbortPhaseTest, AbortTest, AbortFirstIterationTest
+     - AbortPhaseTest, AbortTest, AbortEarlyDecodingTest
    * - An abort of a job that is unloading or encoding has no effect
      - AbortPhaseTest, RaceCornerTest
    * - SLOT_INVALIDATE while a job holds the slot waits for its release
@@ -186,13 +186,14 @@ Invariants and corner cases
 Known failures
 --------------
 
-AbortFirstIterationTest aborts an n192_r12 frame 400 cycles after its last
-LLR beat. By the design document's budget (a load of about 650 cycles and 384
-cycles an iteration) this is in the first iteration. The record (ABORTED,
-COMBINED = 1) and the frame after it match the model, but the design's
-found-count assertions in ``kl_vnu_msg`` or ``kl_vnu_dec`` fire in 11 lanes up
-to about 180 cycles after the abort, so the run fails. The same abort 1,500
-cycles after the LLRs arrive passes. The test is marked ``known_issue``.
+AbortEarlyDecodingTest aborts an n192_r12 frame (ITER = 30) 400 cycles
+after its last LLR beat, and then decodes one more frame. Both records
+(ABORTED with COMBINED = 1, and the next frame) match the model, but the
+design's found-count assertions in ``kl_vnu_msg`` or ``kl_vnu_dec`` fire in up
+to 11 lanes at fixed cycles after the abort, so the run fails on both
+simulators. In probe runs with the same frame and seed, aborts that reached
+the block 400 to 500 cycles after the last LLR beat failed this way, while 100
+to 380, 600, 900 and 1,500 cycles passed. The test is marked ``known_issue``.
 
 Not covered
 -----------

@@ -133,9 +133,9 @@ def test_abort_phases():
     run("AbortPhaseTest")
 
 
-@pytest.mark.known_issue("an abort in the first iteration fires the VNU found-count assertions")
-def test_abort_first_iteration():
-    run("AbortFirstIterationTest")
+@pytest.mark.known_issue("an abort 400 to 500 cycles after the LLRs arrive fires the VNU found-count assertions")
+def test_abort_early_in_decoding():
+    run("AbortEarlyDecodingTest")
 
 
 def test_race_corners():

@@ -984,8 +984,8 @@ class AbortPhaseTest(KlBaseTest):
 
 
 @pyuvm.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
-class AbortFirstIterationTest(AbortPhaseTest):
-    """An abort 400 cycles after the LLRs arrive, in the first iteration, and one more frame after it."""
+class AbortEarlyDecodingTest(AbortPhaseTest):
+    """An abort 400 cycles after the LLRs arrive, early in decoding, and one more frame after it."""
 
     decode_cycles = 400
 
