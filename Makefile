@@ -69,7 +69,7 @@ coverage:
 	echo "coverage: RTL lines $$lines %, branches $$branches %, minimum $(COVERAGE_MIN) %"; \
 	awk -v l=$$lines -v b=$$branches -v m=$(COVERAGE_MIN) 'BEGIN { exit !(l >= m && b >= m) }' \
 	  || { echo "coverage: below $(COVERAGE_MIN) %"; exit 1; }
-	python3 dv/coverage/cover_points.py $(BUILD)/top --newer $(COVERAGE_DIR)/start --out $(COVERAGE_DIR)/cover_points.json
+	python3 dv/top/cover_report.py $(BUILD)/top | tee $(COVERAGE_DIR)/cover_points.txt
 
 # Every proof job in parallel, one per core; a job passes only on SymbiYosys's own PASS
 FORMAL_JOBS := $(wildcard formal/*.sby)
