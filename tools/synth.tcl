@@ -98,6 +98,7 @@ read_sdc [setting KL_SYN_SDC]
 
 synthesize -effort [setting KL_SYN_EFFORT 2] -stages [file join $out stages]
 report_results
+report_results > [file join $out results.txt]
 report_checks -path_count 5
 write_netlist [file join $out $top.v]
 
@@ -105,4 +106,146 @@ set slack [worst_slack -max]
 set report [open [file join $out worst_slack.txt] w]
 puts $report $slack
 close $report
-puts [format "worst setup slack of %s: %.1f ps" $top $slack]
+
+# Path report by unit
+#
+# A unit is one instance of the top, or one instance inside u_decoder. Only
+# registers and macros keep their hierarchical names after synthesis, so the
+# unit of a path is taken from its start and end points, and ports count as top.
+set split_units {u_decoder}
+set path_limit 1000000
+
+proc unit_of {point} {
+  set parts [split [lindex [split $point /] 0] .]
+  if {[llength $parts] < 2} {
+    return top
+  }
+  set unit [lindex $parts 0]
+  if {[lsearch -exact $::split_units $unit] >= 0 && [llength $parts] > 2} {
+    append unit . [lindex $parts 1]
+  }
+  return $unit
+}
+
+proc read_text {path} {
+  set handle [open $path]
+  set text [read $handle]
+  close $handle
+  return $text
+}
+
+# Logic levels are the cells that a path passes through, without the one it starts at.
+proc read_paths {path} {
+  set paths {}
+  set start ""
+  set end ""
+  set slack ""
+  set cells {}
+  foreach line [split [read_text $path] "\n"] {
+    if {[regexp {^Endpoint (\S+), slack (\S+)} $line -> end slack]} {
+      set start ""
+      set cells {}
+    } elseif {[regexp {^Startpoint (\S+),} $line -> start]} {
+    } elseif {[regexp {(\S+)/\S+ -> \S+ \(} $line -> cell]} {
+      if {$cell ne [file dirname $start] && [lsearch -exact $cells $cell] < 0} {
+        lappend cells $cell
+      }
+    } elseif {[regexp {^\s+\S+\s+slack \((met|violated)\)} $line]} {
+      lappend paths [list $slack [llength $cells] $start $end]
+    }
+  }
+  return $paths
+}
+
+# Endpoint lines of the short format: end point, slack and start point
+proc read_ends {path} {
+  set ends {}
+  foreach line [split [read_text $path] "\n"] {
+    if {[regexp {^Endpoint (\S+), slack (\S+), from (\S+)} $line -> end slack start]} {
+      lappend ends [list $slack $start $end]
+    }
+  }
+  return $ends
+}
+
+proc path_lines {paths} {
+  set lines {}
+  foreach path $paths {
+    lassign $path slack levels start end
+    set unit [unit_of $end]
+    if {$unit eq "top"} {
+      set unit [unit_of $start]
+    }
+    lappend lines [format "%10.1f  %6d  %-26s %s -> %s" $slack $levels $unit $start $end]
+  }
+  return $lines
+}
+
+set reports [file join $out paths]
+file mkdir $reports
+
+set units {}
+foreach cell [all_registers -cells] {
+  dict set units [unit_of [get_full_name $cell]] 1
+}
+foreach cell [get_cells -filter "is_macro == true" *] {
+  dict set units [unit_of [get_full_name $cell]] 1
+}
+set units [lsort [dict keys $units]]
+
+report_checks -path_count 10 > [file join $reports worst.txt]
+report_checks -path_count $path_limit -slack_max 0 -format end > [file join $reports failing.txt]
+set failing [read_ends [file join $reports failing.txt]]
+
+set summary {}
+set details {}
+foreach unit $units {
+  set file [file join $reports [string map {. _} $unit].txt]
+  if {$unit eq "top"} {
+    report_checks -to [all_outputs] -path_count 10 > $file
+  } else {
+    report_checks -to [get_cells $unit.*] -path_count 10 > $file
+  }
+  set paths [read_paths $file]
+  set below 0
+  set negative 0.0
+  foreach item $failing {
+    lassign $item item_slack item_start item_end
+    if {[unit_of $item_end] eq $unit} {
+      incr below
+      set negative [expr {$negative + $item_slack}]
+    }
+  }
+  if {[llength $paths] == 0} {
+    lappend summary [format "%-26s %10s  %6s  %9d  %10.1f" $unit "untimed" "-" $below $negative]
+    continue
+  }
+  lassign [lindex $paths 0] worst levels
+  lappend summary [format "%-26s %10.1f  %6d  %9d  %10.1f" $unit $worst $levels $below $negative]
+  lappend details "" $unit {*}[path_lines $paths]
+}
+
+set worst [path_lines [read_paths [file join $reports worst.txt]]]
+set heading [format "%10s  %6s  %-26s %s" "slack" "levels" "unit" "start -> end"]
+
+set report [open [file join $out path_report.txt] w]
+puts $report "Setup at the slow corner, ideal clock, wires by fan-out, times in ps"
+puts $report ""
+puts $report [format "worst slack              %10.1f" $slack]
+puts $report [format "total negative slack     %10.1f" [total_negative_slack -max]]
+puts $report [format "endpoints below zero     %10d" [llength $failing]]
+puts $report ""
+puts $report "Worst ten endpoints"
+puts $report $heading
+puts $report [join $worst "\n"]
+puts $report ""
+puts $report "By unit: worst slack, its logic levels, endpoints below zero and their sum"
+puts $report [format "%-26s %10s  %6s  %9s  %10s" "unit" "worst" "levels" "below 0" "negative"]
+puts $report [join $summary "\n"]
+puts $report ""
+puts $report "Worst ten endpoints of each unit"
+puts $report $heading
+puts $report [join $details "\n"]
+close $report
+
+puts [format "worst setup slack of %s: %.1f ps, path report in %s" $top $slack [file join $out path_report.txt]]
