@@ -124,11 +124,13 @@ def _define_args(defines, prefix):
     return args
 
 
-def _poppy_commands(toplevel, files, incdirs, defines, parameters, seed, random_init, random_module):
+def _poppy_commands(toplevel, files, incdirs, defines, parameters, seed, random_init, random_module, specify):
     import cocotb_tools.config
 
     cmd = [TEAM_SIM, "sim", "--top", toplevel, "--seed", str(seed), "--timescale", "1ns/1ps"]
     cmd += ["-vpi", str(cocotb_tools.config.lib_name_path("vpi", "icarus"))]
+    if not specify:
+        cmd += ["-nospecify"]
     if random_init:
         cmd += [f"--two-state=random:{seed}", "--two-state-module", random_module or toplevel]
     cmd += [f"+incdir+{path}" for path in incdirs]
@@ -238,14 +240,15 @@ def read_results(results):
 
 def run_cocotb(toplevel, sources, test_module, test_dir, build_dir, seed=1, parameters=None,
                defines=None, testcase=None, sim=None, timeout_s=600, extra_env=None,
-               random_init=True, random_module=None):
+               random_init=True, random_module=None, specify=True):
     """Compile and run a cocotb testbench and raise AssertionError unless every test passed.
 
     sources: .sv paths and .f lists, absolute or relative to the repository root.
     sim: None (KL_SIM or the team simulator) or "verilator", which also writes
     coverage.dat into build_dir. random_init starts every register at a random
     value drawn from seed; random_module names the module it applies to on the
-    team simulator (default: toplevel).
+    team simulator (default: toplevel). specify=False turns off the specify
+    blocks of cell models, for a netlist run without delays or timing checks.
     """
     name = _sim_name(sim)
     build_dir = Path(build_dir).resolve() / name
@@ -273,7 +276,7 @@ def run_cocotb(toplevel, sources, test_module, test_dir, build_dir, seed=1, para
         )
     else:
         commands = _poppy_commands(
-            toplevel, files, incdirs, all_defines, parameters, seed, random_init, random_module
+            toplevel, files, incdirs, all_defines, parameters, seed, random_init, random_module, specify
         )
 
     failed_cmd, code = _run(commands, build_dir, env, log, timeout_s)

@@ -40,6 +40,12 @@ EQUIV_CMD = KL_ROOT=$(CURDIR) KL_EQ_TOP=$(SYN_TOP) KL_EQ_SOURCES="$(SYN_SOURCES)
   KL_EQ_LIBS="$(ASAP7_SLOW_LIBS) $(SYN_MACRO_LIBS)" \
   bash tools/equiv.sh
 
+# Gate-level simulation: the platform's RVT cell models with their specify blocks off, from X
+ASAP7_CELL_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_CELL_MODELS = $(sort $(wildcard $(ASAP7_CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(ASAP7_CELL_MODEL_DIR)/empty.v
+GATE_RESET_CMD = $(SIMULATOR_BIN) sim --top tb_gate_reset --seed 1 --timescale 1ns/1ps -nospecify \
+  rtl/kl_pkg.sv -f $(MACRO_MODELS) $(ASAP7_CELL_MODELS) $(GATE_NETLIST) dv/gate/tb_gate_reset.sv
+
 TOOL_VERSIONS = \
   $(SIMULATOR_BIN) --version; \
   $(SYNTHESIS_BIN) --version; \
