@@ -17,10 +17,10 @@ TESTS ?= dv
 VERILATOR_LINT := verilator --lint-only -Wall lint/verilator.vlt --top-module $(TOP)
 SLANG_LINT := slang --top $(TOP) --quiet
 
-.PHONY: help lint test test-slow elab coverage formal mutants synth pnr pnr-equiv accuracy ci versions
+.PHONY: help lint test test-slow elab coverage formal mutants synth pnr pnr-equiv accuracy ci versions gate-sim gate-reset
 
 help:
-	@echo "make lint | test | test-slow | elab | ci | coverage | formal | mutants | synth | synth-ecn | equiv-ecn | pnr | pnr-equiv | accuracy | versions"
+	@echo "make lint | test | test-slow | elab | ci | coverage | formal | mutants | synth | synth-ecn | equiv-ecn | pnr | pnr-equiv | gate-sim | gate-reset | accuracy | versions"
 
 # Lint of the shipped build, with flops and with macro models
 lint:
@@ -135,6 +135,27 @@ pnr-equiv:
 	cp $(PNR_RESULTS)/6_final.v $(SYN_OUT)/$(PNR_TOP).v
 	cp -r $(BUILD)/synth/$(PNR_TOP)/stages $(SYN_OUT)/stages
 	$(EQUIV_CMD) 2>&1 | tee $(SYN_OUT)/equiv.log
+
+# Gate-level runs of the synthesized top, which is synthesized again when an RTL file is newer
+GATE_NETLIST := $(BUILD)/synth/$(TOP)/$(TOP).v
+GATE_RTL := $(wildcard rtl/*.sv) $(TOP_FILES)
+GATE_TIMEOUT_S ?= 14400
+
+$(GATE_NETLIST): $(GATE_RTL)
+	$(MAKE) synth
+
+# One short decode on the top-level testbench (KL_GATE_FRAMES, default 1)
+gate-sim: $(GATE_NETLIST)
+	KL_BUILD_DIR=$(abspath $(BUILD)) KL_GATE_TIMEOUT_S=$(GATE_TIMEOUT_S) $(PYTEST) dv/gate/gate_sim.py
+
+# Reset from X: every control output known from the release on
+gate-reset: $(GATE_NETLIST)
+	@if [ -z "$(FLOW_HOME)" ]; then echo "$@: FLOW_HOME is not set"; exit 1; fi
+	rm -rf $(BUILD)/gate/reset
+	mkdir -p $(BUILD)/gate/reset
+	timeout $(GATE_TIMEOUT_S) $(GATE_RESET_CMD) 2>&1 | tee $(BUILD)/gate/reset/sim.log
+	@if ! grep -q "^gate reset: .* no failures" $(BUILD)/gate/reset/sim.log; then \
+	  echo "$@: the testbench did not report a clean run"; exit 1; fi
 
 ACCURACY_ARGS ?=
 accuracy:

@@ -1,0 +1,26 @@
+"""Short decode run on the top-level testbench, sized for the synthesized netlist."""
+
+import os
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "top"))
+
+import pyuvm  # noqa: E402
+from top_tests import TIMEOUT_US, KlBaseTest  # noqa: E402
+
+FRAMES = int(os.environ.get("KL_GATE_FRAMES", "1"))
+EBN0_DB = float(os.environ.get("KL_GATE_EBN0", "2.5"))
+ITER_LIMIT = int(os.environ.get("KL_GATE_ITER_LIMIT", "8"))
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class GateDecodeTest(KlBaseTest):
+    """Noisy n192_r12 frames on ring 0, checked against the model as in the RTL runs."""
+
+    async def body(self):
+        items = [
+            self.noisy_decode("n192_r12", EBN0_DB, rv=number % 4, slot=number, iter_limit=ITER_LIMIT)
+            for number in range(FRAMES)
+        ]
+        await self.post(0, items)
