@@ -168,6 +168,14 @@ proc read_ends {path} {
   return $ends
 }
 
+proc sum {values} {
+  set total 0
+  foreach value $values {
+    incr total $value
+  }
+  return $total
+}
+
 proc path_lines {paths} {
   set lines {}
   foreach path $paths {
@@ -184,14 +192,15 @@ proc path_lines {paths} {
 set reports [file join $out paths]
 file mkdir $reports
 
-set units {}
+set registers {}
+set macros {}
 foreach cell [all_registers -cells] {
-  dict set units [unit_of [get_full_name $cell]] 1
+  dict incr registers [unit_of [get_full_name $cell]]
 }
 foreach cell [get_cells -filter "is_macro == true" *] {
-  dict set units [unit_of [get_full_name $cell]] 1
+  dict incr macros [unit_of [get_full_name $cell]]
 }
-set units [lsort [dict keys $units]]
+set units [lsort -unique [concat [dict keys $registers] [dict keys $macros] top]]
 
 report_checks -path_count 10 > [file join $reports worst.txt]
 report_checks -path_count $path_limit -slack_max 0 -format end > [file join $reports failing.txt]
@@ -207,6 +216,8 @@ foreach unit $units {
     report_checks -to [get_cells $unit.*] -path_count 10 > $file
   }
   set paths [read_paths $file]
+  set counts [list [expr {[dict exists $registers $unit] ? [dict get $registers $unit] : 0}] \
+                   [expr {[dict exists $macros $unit] ? [dict get $macros $unit] : 0}]]
   set below 0
   set negative 0.0
   foreach item $failing {
@@ -217,11 +228,11 @@ foreach unit $units {
     }
   }
   if {[llength $paths] == 0} {
-    lappend summary [format "%-26s %10s  %6s  %9d  %10.1f" $unit "untimed" "-" $below $negative]
+    lappend summary [format "%-26s %10s  %6s  %9d  %10.1f  %9d  %6d" $unit "untimed" "-" $below $negative {*}$counts]
     continue
   }
   lassign [lindex $paths 0] worst levels
-  lappend summary [format "%-26s %10.1f  %6d  %9d  %10.1f" $unit $worst $levels $below $negative]
+  lappend summary [format "%-26s %10.1f  %6d  %9d  %10.1f  %9d  %6d" $unit $worst $levels $below $negative {*}$counts]
   lappend details "" $unit {*}[path_lines $paths]
 }
 
@@ -234,13 +245,15 @@ puts $report ""
 puts $report [format "worst slack              %10.1f" $slack]
 puts $report [format "total negative slack     %10.1f" [total_negative_slack -max]]
 puts $report [format "endpoints below zero     %10d" [llength $failing]]
+puts $report [format "registers                %10d" [sum [dict values $registers]]]
+puts $report [format "macros                   %10d" [sum [dict values $macros]]]
 puts $report ""
 puts $report "Worst ten endpoints"
 puts $report $heading
 puts $report [join $worst "\n"]
 puts $report ""
-puts $report "By unit: worst slack, its logic levels, endpoints below zero and their sum"
-puts $report [format "%-26s %10s  %6s  %9s  %10s" "unit" "worst" "levels" "below 0" "negative"]
+puts $report "By unit: worst slack, its logic levels, endpoints below zero and their sum, registers and macros"
+puts $report [format "%-26s %10s  %6s  %9s  %10s  %9s  %6s" "unit" "worst" "levels" "below 0" "negative" "registers" "macros"]
 puts $report [join $summary "\n"]
 puts $report ""
 puts $report "Worst ten endpoints of each unit"
