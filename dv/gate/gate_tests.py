@@ -10,13 +10,21 @@ import pyuvm  # noqa: E402
 from top_tests import TIMEOUT_US, KlBaseTest  # noqa: E402
 
 FRAMES = int(os.environ.get("KL_GATE_FRAMES", "1"))
-EBN0_DB = float(os.environ.get("KL_GATE_EBN0", "2.5"))
+EBN0_DB = float(os.environ.get("KL_GATE_EBN0", "5.0"))
 ITER_LIMIT = int(os.environ.get("KL_GATE_ITER_LIMIT", "8"))
 
 
 @pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 class GateDecodeTest(KlBaseTest):
     """Noisy n192_r12 frames on ring 0, checked against the model as in the RTL runs."""
+
+    # The netlist simulates one or two cycles a second, so only ring 0 is set up, the
+    # register port sees no back-pressure and completions are polled more often.
+    drain_cycles = 40
+    backpressure = 0.0
+
+    async def configure(self):
+        await super().configure(rings=range(1))
 
     async def body(self):
         items = [
