@@ -192,13 +192,20 @@ proc path_lines {paths} {
 set reports [file join $out paths]
 file mkdir $reports
 
+# all_registers also lists the macros, so they are counted apart
 set registers {}
 set macros {}
-foreach cell [all_registers -cells] {
-  dict incr registers [unit_of [get_full_name $cell]]
-}
+set macro_names {}
 foreach cell [get_cells -filter "is_macro == true" *] {
-  dict incr macros [unit_of [get_full_name $cell]]
+  set name [get_full_name $cell]
+  dict set macro_names $name 1
+  dict incr macros [unit_of $name]
+}
+foreach cell [all_registers -cells] {
+  set name [get_full_name $cell]
+  if {![dict exists $macro_names $name]} {
+    dict incr registers [unit_of $name]
+  }
 }
 set units [lsort -unique [concat [dict keys $registers] [dict keys $macros] top]]
 
