@@ -17,10 +17,10 @@ TESTS ?= dv
 VERILATOR_LINT := verilator --lint-only -Wall lint/verilator.vlt --top-module $(TOP)
 SLANG_LINT := slang --top $(TOP) --quiet
 
-.PHONY: help lint test test-slow elab coverage formal mutants synth pnr pnr-equiv pnr-report accuracy ci versions
+.PHONY: help lint test test-slow elab coverage formal mutants synth pnr pnr-equiv pnr-report accuracy ci versions gate-sim gate-reset
 
 help:
-	@echo "make lint | test | test-slow | elab | ci | coverage | formal | mutants | synth | synth-ecn | equiv-ecn | pnr | pnr-equiv | pnr-report | accuracy | versions"
+	@echo "make lint | test | test-slow | elab | ci | coverage | formal | mutants | synth | synth-ecn | equiv-ecn | pnr | pnr-equiv | pnr-report | gate-sim | gate-reset | accuracy | versions"
 
 # Lint of the shipped build, with flops and with macro models
 lint:
@@ -161,6 +161,27 @@ PNR_REPORT_UNITS ?= ecn perm intrinsic regs enc layer_front layer_jobs layer_out
 PNR_REPORT_ARGS ?=
 pnr-report:
 	python3 tools/layout_report.py --build $(BUILD) --units $(PNR_REPORT_UNITS) $(PNR_REPORT_ARGS)
+
+# Gate-level runs of the synthesized top, which is synthesized again when an RTL file is newer
+GATE_NETLIST := $(BUILD)/synth/$(TOP)/$(TOP).v
+GATE_RTL := $(wildcard rtl/*.sv) $(TOP_FILES)
+GATE_TIMEOUT_S ?= 14400
+
+$(GATE_NETLIST): $(GATE_RTL)
+	$(MAKE) synth
+
+# One short decode on the top-level testbench (KL_GATE_FRAMES, default 1)
+gate-sim: $(GATE_NETLIST)
+	KL_BUILD_DIR=$(abspath $(BUILD)) KL_GATE_TIMEOUT_S=$(GATE_TIMEOUT_S) $(PYTEST) dv/gate/gate_sim.py
+
+# Reset from X: every control output known from the release on
+gate-reset: $(GATE_NETLIST)
+	@if [ -z "$(FLOW_HOME)" ]; then echo "$@: FLOW_HOME is not set"; exit 1; fi
+	rm -rf $(BUILD)/gate/reset
+	mkdir -p $(BUILD)/gate/reset
+	timeout $(GATE_TIMEOUT_S) $(GATE_RESET_CMD) 2>&1 | tee $(BUILD)/gate/reset/sim.log
+	@if ! grep -q "^gate reset: .* no failures" $(BUILD)/gate/reset/sim.log; then \
+	  echo "$@: the testbench did not report a clean run"; exit 1; fi
 
 ACCURACY_ARGS ?=
 accuracy:
