@@ -127,6 +127,7 @@ module kl_layer_back
   kl_pair_t [LANES-1:0][MSG_LEN-1:0] gather_q;
   kl_found_t [LANES-1:0] gather_found_q;
   kl_msg_t [LANES-1:0] new_q;
+  logic msg_read_q;
   kl_vn_llr_t [LANES-1:0] llr_lanes;
   kl_msg_t [LANES-1:0] msg_lanes;
   kl_sym_t [LANES-1:0] dec_banks;
@@ -314,11 +315,17 @@ module kl_layer_back
     intr_ctl.beat = dec_beat_q;
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) msg_read_q <= 1'b0;
+    else msg_read_q <= msg_en;
+  end
+
+  // A killed pass reads nothing, so its stale word goes on as uniform
   always_ff @(posedge clk) begin
     if (at[AtLlrData]) intr_llr <= llr_lanes;
     if (at[AtMsgData]) begin
       vnu_other   <= msg_lanes;
-      vnu_uniform <= {LANES{write_place_q.uniform}};
+      vnu_uniform <= {LANES{write_place_q.uniform || !msg_read_q}};
       vnu_shorten <= write_place_q.shorten;
       vnu_offset  <= write_place_q.offset;
     end

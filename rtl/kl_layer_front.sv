@@ -83,6 +83,7 @@ module kl_layer_front
   logic [LANES-1:0] shorten_q;
   logic other_done;
   logic uniform_q;
+  logic msg_read_q;
   logic half_q;
   logic [CTX_BITS-1:0] ctx_q;
   kl_cost_t offset_q;
@@ -221,10 +222,17 @@ module kl_layer_front
       .out     (msg_lanes)
   );
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) msg_read_q <= 1'b0;
+    else msg_read_q <= msg_en;
+  end
+
+  // A killed pass skips the read and the RAM still shows an older word, which may never
+  // have been written. We pass it on as uniform so that the VNU never sees it.
   always_ff @(posedge clk) begin
     if (at[AtMsgData]) begin
       vnu_other   <= msg_lanes;
-      vnu_uniform <= {LANES{uniform_q}};
+      vnu_uniform <= {LANES{uniform_q || !msg_read_q}};
       vnu_shorten <= shorten_q;
       vnu_offset  <= offset_q;
     end
