@@ -125,6 +125,7 @@ module kl_layer_sched
   kl_cd_t [DEC_SLOTS-1:0] syn_busy_q;
   logic [DEC_SLOTS-1:0][ITER_BITS-1:0] syn_iter_q;
   logic [DEC_SLOTS-1:0] finish;
+  logic [DEC_SLOTS-1:0] halt;
   kl_status_t [DEC_SLOTS-1:0] finish_status;
 
   logic [DEC_SLOTS-1:0] cand_valid;
@@ -164,7 +165,7 @@ module kl_layer_sched
     assign row_base_pad[slot] = (LayerSlots * ENTRY_BITS)'(slot_cfg[slot].row_base);
     assign land_pad[slot] = (LayerSlots * CD_BITS)'(land_q[slot]);
     assign processed_pad[slot] = LayerSlots'(processed_q[slot]);
-    assign cand_valid[slot] = state_q[slot] == SLOT_RUN && !finish[slot] &&
+    assign cand_valid[slot] = state_q[slot] == SLOT_RUN && !halt[slot] &&
         iter_q[slot] <= slot_cfg[slot].iter_limit;
     assign cand_last[slot] = {1'b0, layer_q[slot]} == slot_cfg[slot].mb - 1'b1 &&
         {1'b0, pass_q[slot]} == slot_cfg[slot].q - 1'b1;
@@ -200,7 +201,11 @@ module kl_layer_sched
   // the row. A refused row is offered again 16 cycles later.
   assign chosen = chosen_q;
   assign rsv_dc = offer_dc_q;
-  assign rsv_valid = offer_q && !finish[chosen] && rsv_ready;
+
+  // We keep a fresh abort out of this gate, because the abort input arrives too late for
+  // the issue path. A pass that issues in the abort's cycle starts dead, just like a pass
+  // issued a cycle earlier and killed now.
+  assign rsv_valid = offer_q && !halt[chosen] && rsv_ready;
   assign issue = rsv_valid;
 
   always_comb begin
@@ -232,7 +237,7 @@ module kl_layer_sched
         port_q            <= CD_BITS'({issue_pass.dc, BEAT_BITS'(0)}) - 1'b1;
         tag_q             <= tag_q + 1'b1;
         tag_busy_q[tag_q] <= CD_BITS'(DEC_WRITE_AT) + LastOut[issue_pass.dc] + 1'b1;
-        live_q[tag_q]     <= 1'b1;
+        live_q[tag_q]     <= !kill[issue_pass.slot];
         last_slot_q       <= issue_pass.slot;
       end
     end
@@ -251,9 +256,12 @@ module kl_layer_sched
     logic converged;
     logic exhausted;
 
-    assign aborted   = job_abort.valid && job_abort.job == slot_cfg[slot].job;
+    assign aborted = job_abort.valid && job_abort.job == slot_cfg[slot].job;
     assign converged = syn_done[slot] && syn_weight[slot] == '0;
     assign exhausted = syn_done[slot] && syn_iter_q[slot] == slot_cfg[slot].iter_limit;
+
+    assign halt[slot] = state_q[slot] == SLOT_RUN &&
+        (converged || exhausted || abort_pending_q[slot]);
 
     always_comb begin
       finish[slot] = 1'b0;
