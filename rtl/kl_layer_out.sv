@@ -58,6 +58,8 @@ module kl_layer_out
   logic [CountBits-1:0] read_q;
   logic [COL_BITS-1:0] col_q;
   logic [PASS_BITS-1:0] word_q;
+  logic [Z_BITS-1:0] copy_z_q;
+  logic [Q_BITS-1:0] copy_q_q;
   logic fill_q;
   logic [OUT_ADDR_BITS-1:0] fill_addr_q;
   kl_bank_addr_t addr;
@@ -103,6 +105,8 @@ module kl_layer_out
   end
 
   // copy from the decision memory
+  // The copy takes its code size from registers loaded with the slot, because the slot
+  // select in front of the address add misses the clock.
   kl_layer_index #(
       .Cfg(Cfg)
   ) u_index (
@@ -110,8 +114,8 @@ module kl_layer_out
       .col     (col_q),
       .pass    (word_q),
       .shift   ('0),
-      .z       (cfg.z),
-      .q       (cfg.q),
+      .z       (copy_z_q),
+      .q       (copy_q_q),
       .k       ('0),
       .info    ('0),
       .rotation(unused_rotation),
@@ -131,6 +135,8 @@ module kl_layer_out
       read_q           <= '0;
       col_q            <= '0;
       word_q           <= '0;
+      copy_z_q         <= '0;
+      copy_q_q         <= '0;
       fill_q           <= 1'b0;
       fill_addr_q      <= '0;
       unload_req_valid <= 1'b0;
@@ -148,6 +154,8 @@ module kl_layer_out
             read_q <= '0;
             col_q <= '0;
             word_q <= '0;
+            copy_z_q <= slot_cfg[pick].z;
+            copy_q_q <= slot_cfg[pick].q;
             words_q <= CountBits'((slot_cfg[pick].info + SYM_IDX_BITS'(LANES - 1)) >> BEAT_BITS);
             if (pick_abort) begin
               state_q              <= OUT_RELEASE;
@@ -166,7 +174,7 @@ module kl_layer_out
         end
         OUT_COPY: begin
           read_q <= read_q + 1'b1;
-          if ({1'b0, word_q} == cfg.q - 1'b1) begin
+          if ({1'b0, word_q} == copy_q_q - 1'b1) begin
             word_q <= '0;
             col_q  <= col_q + 1'b1;
           end else begin
