@@ -399,6 +399,8 @@ module kl_layer_sched
     kl_cd_t syn_term;
     kl_cd_t start_term;
     kl_cd_t first_wait;
+    kl_cd_t first_wait_q;
+    kl_cd_t first_wait_late;
     kl_cd_t edge_term;
 
     assign syn_term = excess(syn_busy_q[slot], CD_BITS'(DEC_WRITE_AT) + FirstOut[cand_dc[slot]]);
@@ -408,6 +410,16 @@ module kl_layer_sched
         land_pad[slot][eng_other_q[slot]],
         CD_BITS'(MSG_READ_AT) + CD_BITS'({eng_fetch_k_q[slot], BEAT_BITS'(0)})
     ) : '0;
+
+    // We register the wait of the syndrome terms taken on the walk's first edge and apply it
+    // on the second edge, one cycle lower, because the path from the syndrome counters
+    // through the wait compare misses the clock. The walk takes at least three cycles.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) first_wait_q <= '0;
+      else first_wait_q <= first_wait;
+    end
+
+    assign first_wait_late = count_down(first_wait_q);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -445,11 +457,11 @@ module kl_layer_sched
         // wait
         if (eng_term_valid_q[slot] && eng_term_q[slot] > count_down(eng_wait_q[slot])) begin
           eng_wait_q[slot] <= eng_term_q[slot];
-        end else if (eng_state_q[slot] == ENG_WALK && eng_k_q[slot] == '0 &&
-                     first_wait > count_down(
+        end else if (eng_state_q[slot] == ENG_WALK && eng_k_q[slot] == RW_BITS'(1) &&
+                     first_wait_late > count_down(
                 eng_wait_q[slot]
             )) begin
-          eng_wait_q[slot] <= first_wait;
+          eng_wait_q[slot] <= first_wait_late;
         end else begin
           eng_wait_q[slot] <= count_down(eng_wait_q[slot]);
         end
@@ -548,6 +560,10 @@ module kl_layer_sched
         state_q[slot] == SLOT_RUN |-> {1'b0, layer_q[slot]} < slot_cfg[slot].mb &&
         slot_cfg[slot].mb <= (ROW_BITS + 1)'(MAX_MB) && cand_dc[slot] <= RW_BITS'(MAX_RW))
     else $error("kl_layer_sched: layer %0d of slot %0d outside the code", layer_q[slot], slot);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state_q[slot] == SLOT_RUN && eng_state_q[slot] == ENG_WALK |-> cand_dc[slot] >= RW_BITS'(3))
+    else $error("kl_layer_sched: slot %0d walks a row of weight %0d", slot, cand_dc[slot]);
 
     assert property (@(posedge clk) disable iff (!rst_n)
         eng_fetch_q[slot] |-> eng_other_q[slot] < ROW_BITS'(MAX_MB))
