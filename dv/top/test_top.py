@@ -133,7 +133,6 @@ def test_abort_phases():
     run("AbortPhaseTest")
 
 
-@pytest.mark.known_issue("an abort 400 to 500 cycles after the LLRs arrive fires the VNU found-count assertions")
 def test_abort_early_in_decoding():
     run("AbortEarlyDecodingTest")
 
