@@ -125,6 +125,7 @@ module kl_layer_sched
   kl_cd_t [DEC_SLOTS-1:0] syn_busy_q;
   logic [DEC_SLOTS-1:0][ITER_BITS-1:0] syn_iter_q;
   logic [DEC_SLOTS-1:0] finish;
+  logic [DEC_SLOTS-1:0] halt;
   kl_status_t [DEC_SLOTS-1:0] finish_status;
 
   logic [DEC_SLOTS-1:0] cand_valid;
@@ -164,7 +165,7 @@ module kl_layer_sched
     assign row_base_pad[slot] = (LayerSlots * ENTRY_BITS)'(slot_cfg[slot].row_base);
     assign land_pad[slot] = (LayerSlots * CD_BITS)'(land_q[slot]);
     assign processed_pad[slot] = LayerSlots'(processed_q[slot]);
-    assign cand_valid[slot] = state_q[slot] == SLOT_RUN && !finish[slot] &&
+    assign cand_valid[slot] = state_q[slot] == SLOT_RUN && !halt[slot] &&
         iter_q[slot] <= slot_cfg[slot].iter_limit;
     assign cand_last[slot] = {1'b0, layer_q[slot]} == slot_cfg[slot].mb - 1'b1 &&
         {1'b0, pass_q[slot]} == slot_cfg[slot].q - 1'b1;
@@ -200,7 +201,11 @@ module kl_layer_sched
   // the row. A refused row is offered again 16 cycles later.
   assign chosen = chosen_q;
   assign rsv_dc = offer_dc_q;
-  assign rsv_valid = offer_q && !finish[chosen] && rsv_ready;
+
+  // We keep a fresh abort out of this gate, because the abort input arrives too late for
+  // the issue path. A pass that issues in the abort's cycle starts dead, just like a pass
+  // issued a cycle earlier and killed now.
+  assign rsv_valid = offer_q && !halt[chosen] && rsv_ready;
   assign issue = rsv_valid;
 
   always_comb begin
@@ -232,7 +237,7 @@ module kl_layer_sched
         port_q            <= CD_BITS'({issue_pass.dc, BEAT_BITS'(0)}) - 1'b1;
         tag_q             <= tag_q + 1'b1;
         tag_busy_q[tag_q] <= CD_BITS'(DEC_WRITE_AT) + LastOut[issue_pass.dc] + 1'b1;
-        live_q[tag_q]     <= 1'b1;
+        live_q[tag_q]     <= !kill[issue_pass.slot];
         last_slot_q       <= issue_pass.slot;
       end
     end
@@ -251,9 +256,12 @@ module kl_layer_sched
     logic converged;
     logic exhausted;
 
-    assign aborted   = job_abort.valid && job_abort.job == slot_cfg[slot].job;
+    assign aborted = job_abort.valid && job_abort.job == slot_cfg[slot].job;
     assign converged = syn_done[slot] && syn_weight[slot] == '0;
     assign exhausted = syn_done[slot] && syn_iter_q[slot] == slot_cfg[slot].iter_limit;
+
+    assign halt[slot] = state_q[slot] == SLOT_RUN &&
+        (converged || exhausted || abort_pending_q[slot]);
 
     always_comb begin
       finish[slot] = 1'b0;
@@ -391,6 +399,8 @@ module kl_layer_sched
     kl_cd_t syn_term;
     kl_cd_t start_term;
     kl_cd_t first_wait;
+    kl_cd_t first_wait_q;
+    kl_cd_t first_wait_late;
     kl_cd_t edge_term;
 
     assign syn_term = excess(syn_busy_q[slot], CD_BITS'(DEC_WRITE_AT) + FirstOut[cand_dc[slot]]);
@@ -400,6 +410,16 @@ module kl_layer_sched
         land_pad[slot][eng_other_q[slot]],
         CD_BITS'(MSG_READ_AT) + CD_BITS'({eng_fetch_k_q[slot], BEAT_BITS'(0)})
     ) : '0;
+
+    // We register the wait of the syndrome terms taken on the walk's first edge and apply it
+    // on the second edge, one cycle lower, because the path from the syndrome counters
+    // through the wait compare misses the clock. The walk takes at least three cycles.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) first_wait_q <= '0;
+      else first_wait_q <= first_wait;
+    end
+
+    assign first_wait_late = count_down(first_wait_q);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -437,11 +457,11 @@ module kl_layer_sched
         // wait
         if (eng_term_valid_q[slot] && eng_term_q[slot] > count_down(eng_wait_q[slot])) begin
           eng_wait_q[slot] <= eng_term_q[slot];
-        end else if (eng_state_q[slot] == ENG_WALK && eng_k_q[slot] == '0 &&
-                     first_wait > count_down(
+        end else if (eng_state_q[slot] == ENG_WALK && eng_k_q[slot] == RW_BITS'(1) &&
+                     first_wait_late > count_down(
                 eng_wait_q[slot]
             )) begin
-          eng_wait_q[slot] <= first_wait;
+          eng_wait_q[slot] <= first_wait_late;
         end else begin
           eng_wait_q[slot] <= count_down(eng_wait_q[slot]);
         end
@@ -540,6 +560,10 @@ module kl_layer_sched
         state_q[slot] == SLOT_RUN |-> {1'b0, layer_q[slot]} < slot_cfg[slot].mb &&
         slot_cfg[slot].mb <= (ROW_BITS + 1)'(MAX_MB) && cand_dc[slot] <= RW_BITS'(MAX_RW))
     else $error("kl_layer_sched: layer %0d of slot %0d outside the code", layer_q[slot], slot);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state_q[slot] == SLOT_RUN && eng_state_q[slot] == ENG_WALK |-> cand_dc[slot] >= RW_BITS'(3))
+    else $error("kl_layer_sched: slot %0d walks a row of weight %0d", slot, cand_dc[slot]);
 
     assert property (@(posedge clk) disable iff (!rst_n)
         eng_fetch_q[slot] |-> eng_other_q[slot] < ROW_BITS'(MAX_MB))
