@@ -375,7 +375,9 @@ fixed time slot, so the message RAMs are single-port.
 
 No memory is cleared. A frame keeps one flag per layer that says whether the
 layer has been processed for this frame, and a message read from a layer that
-has not is passed on as uniform.
+has not is passed on as uniform. A pass killed at its frame's end or by an
+abort reads nothing, so its other-edge message is passed on as uniform too,
+because the RAM output still holds an older word.
 
 Datapath units
 ~~~~~~~~~~~~~~

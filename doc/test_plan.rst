@@ -183,18 +183,6 @@ Invariants and corner cases
    * - Reset in mid-traffic and an access in the first cycle after it
      - ResetTest
 
-Known failures
---------------
-
-AbortEarlyDecodingTest aborts an n192_r12 frame (ITER = 30) 400 cycles
-after its last LLR beat, and then decodes one more frame. Both records
-(ABORTED with COMBINED = 1, and the next frame) match the model, but the
-design's found-count assertions in ``kl_vnu_msg`` or ``kl_vnu_dec`` fire in up
-to 11 lanes at fixed cycles after the abort, so the run fails on both
-simulators. In probe runs with the same frame and seed, aborts that reached
-the block 400 to 500 cycles after the last LLR beat failed this way, while 100
-to 380, 600, 900 and 1,500 cycles passed. The test is marked ``known_issue``.
-
 Not covered
 -----------
 
