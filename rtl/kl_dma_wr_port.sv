@@ -40,8 +40,10 @@ module kl_dma_wr_port
   localparam int unsigned CountBits = LenBits - OffsetBits + 1;
   localparam int unsigned BufDepth = 2 * MaxBurst;
   localparam int unsigned BufBits = $clog2(BufDepth);
-  localparam int unsigned LowBlockBits = 8;
   localparam int unsigned BlockBits = BeatAddrBits - BeatBits;
+  localparam int unsigned LowBlockBits = 8;
+  localparam int unsigned MidBits = (BlockBits - LowBlockBits) / 2;
+  localparam int unsigned TopBits = BlockBits - LowBlockBits - MidBits;
 
   typedef logic [CountBits-1:0] count_t;
   typedef logic [BeatBits:0] burst_t;
@@ -73,11 +75,20 @@ module kl_dma_wr_port
   // planner
   logic plan_active_q;
   logic [BeatAddrBits-1:0] plan_addr_q;
-  logic [BeatAddrBits-BeatBits-LowBlockBits-1:0] plan_high_plus_q;
   logic plan_fresh_q;
   count_t plan_left_q;
   kl_job_t plan_job_q;
   logic [BufBits:0] avail_q;
+  burst_t burst_beats_q;
+  logic burst_fits_q;
+  logic [BeatBits-1:0] next_low_q;
+  logic next_block_q;
+  logic [LowBlockBits-1:0] low_plus_q;
+  logic [MidBits-1:0] mid_plus_q;
+  logic [TopBits-1:0] top_plus_q;
+  logic low_ones_q;
+  logic mid_ones_q;
+  count_t next_left_q;
   plan_t plan_head;
   plan_t plan_new;
   logic plan_empty;
@@ -144,26 +155,37 @@ module kl_dma_wr_port
   // planner: bursts end on MaxBurst boundaries, so none crosses 4 KB
   burst_t to_boundary;
   logic   fits;
+  burst_t beats;
 
   assign to_boundary = burst_t'(MaxBurst) - burst_t'(plan_addr_q[BeatBits-1:0]);
   assign fits = plan_left_q <= count_t'(to_boundary);
-  assign burst_beats = fits ? burst_t'(plan_left_q) : to_boundary;
-  assign burst_last = fits;
+  assign beats = fits ? burst_t'(plan_left_q) : to_boundary;
+
+  // The block number plus one is registered in three parts, because synthesis builds a
+  // 56-bit increment as a ripple chain whatever its form in the source.
+  logic [  MidBits-1:0] mid;
+  logic [  TopBits-1:0] top;
+  logic [BlockBits-1:0] block_plus;
+
+  assign {top, mid} = plan_addr_q[BeatAddrBits-1:BeatBits+LowBlockBits];
+  assign block_plus = {
+    low_ones_q && mid_ones_q ? top_plus_q : top, low_ones_q ? mid_plus_q : mid, low_plus_q
+  };
+
+  // The burst on offer is formed a cycle ahead from the plan registers, so a take only
+  // selects registered values. Every load or take costs this port one idle cycle.
+  assign burst_beats = burst_beats_q;
+  assign burst_last = burst_fits_q;
   assign burst_addr = plan_addr_q;
   assign burst_job = plan_job_q;
-  // Only the low 8 bits of the block number are counted at a burst, and the high part
-  // plus one is kept in a register, which lags a change of the high part by a cycle while
-  // the next carry into it is 256 blocks away.
-  logic [BlockBits-1:0] block;
-  logic [BlockBits-1:0] block_next;
-
-  assign block = plan_addr_q[BeatAddrBits-1:BeatBits];
-  assign block_next = {
-    &block[LowBlockBits-1:0] ? plan_high_plus_q : block[BlockBits-1:LowBlockBits],
-    block[LowBlockBits-1:0] + 1'b1
-  };
-  assign burst_valid = plan_active_q && !plan_fresh_q && avail_q >= (BufBits + 1)'(burst_beats);
+  assign burst_valid = plan_active_q && !plan_fresh_q && avail_q >= (BufBits + 1)'(burst_beats_q);
   assign plan_load = !plan_active_q && !plan_empty;
+
+  logic [BufBits:0] avail_fill;
+  logic [BufBits:0] avail_after_take;
+
+  assign avail_fill = avail_q + (BufBits + 1)'(stage_valid_q);
+  assign avail_after_take = avail_fill - (BufBits + 1)'(burst_beats_q);
 
   kl_dma_fifo #(
       .Cfg   (Cfg),
@@ -197,11 +219,20 @@ module kl_dma_wr_port
       stage_valid_q <= 1'b0;
       plan_active_q <= 1'b0;
       plan_addr_q <= '0;
-      plan_high_plus_q <= '0;
       plan_fresh_q <= 1'b0;
       plan_left_q <= '0;
       plan_job_q <= '0;
       avail_q <= '0;
+      burst_beats_q <= '0;
+      burst_fits_q <= 1'b0;
+      next_low_q <= '0;
+      next_block_q <= 1'b0;
+      low_plus_q <= '0;
+      mid_plus_q <= '0;
+      top_plus_q <= '0;
+      low_ones_q <= 1'b0;
+      mid_ones_q <= 1'b0;
+      next_left_q <= '0;
     end else begin
       // fill
       if (req_fire) begin
@@ -226,24 +257,31 @@ module kl_dma_wr_port
       end
 
       // planner
-      avail_q <= avail_q + (BufBits + 1)'(stage_valid_q)
-          - (burst_take ? (BufBits + 1)'(burst_beats) : '0);
+      avail_q <= burst_take ? avail_after_take : avail_fill;
+      burst_beats_q <= beats;
+      burst_fits_q <= fits;
+      next_low_q <= plan_addr_q[BeatBits-1:0] + BeatBits'(beats);
+      next_block_q <= beats == to_boundary;
+      low_plus_q <= plan_addr_q[BeatBits+:LowBlockBits] + 1'b1;
+      mid_plus_q <= mid + 1'b1;
+      top_plus_q <= top + 1'b1;
+      low_ones_q <= &plan_addr_q[BeatBits+:LowBlockBits];
+      mid_ones_q <= &mid;
+      next_left_q <= plan_left_q - count_t'(beats);
+      plan_fresh_q <= plan_load || burst_take;
       if (plan_load) begin
         plan_active_q <= 1'b1;
         plan_addr_q <= plan_head.addr;
         plan_left_q <= plan_head.beats;
         plan_job_q <= plan_head.job;
       end
-      // a new plan waits one cycle, in which its high block part plus one is formed
-      plan_fresh_q <= plan_load;
-      plan_high_plus_q <= plan_addr_q[BeatAddrBits-1:BeatBits+LowBlockBits] + 1'b1;
       if (burst_take) begin
-        plan_addr_q[BeatBits-1:0] <= plan_addr_q[BeatBits-1:0] + BeatBits'(burst_beats);
-        if (burst_beats == to_boundary) begin
-          plan_addr_q[BeatAddrBits-1:BeatBits] <= block_next;
+        plan_addr_q[BeatBits-1:0] <= next_low_q;
+        if (next_block_q) begin
+          plan_addr_q[BeatAddrBits-1:BeatBits] <= block_plus;
         end
-        plan_left_q <= plan_left_q - count_t'(burst_beats);
-        if (fits) begin
+        plan_left_q <= next_left_q;
+        if (burst_fits_q) begin
           plan_active_q <= 1'b0;
         end
       end
@@ -286,6 +324,18 @@ module kl_dma_wr_port
 
   assert property (@(posedge clk) disable iff (!rst_n) burst_take |-> burst_valid)
   else $error("kl_dma_wr_port: burst taken before it was ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |-> burst_beats_q != '0
+      && burst_beats_q <= burst_t'(MaxBurst))
+  else $error("kl_dma_wr_port: burst of %0d beats on offer", burst_beats_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |-> burst_beats_q == beats
+      && burst_fits_q == fits && next_left_q == plan_left_q - count_t'(beats))
+  else $error("kl_dma_wr_port: burst on offer is stale");
+
+  assert property (@(posedge clk) disable iff (!rst_n) burst_valid && next_block_q |-> block_plus
+      == plan_addr_q[BeatAddrBits-1:BeatBits] + 1'b1)
+  else $error("kl_dma_wr_port: next block number is stale");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
