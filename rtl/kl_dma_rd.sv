@@ -52,6 +52,9 @@ module kl_dma_rd
   localparam int unsigned OutDepth = 3;
   localparam int unsigned LowBlockBits = 8;
   localparam int unsigned BlockBits = BeatAddrBits - BeatBits;
+  localparam int unsigned HighBits = BlockBits - LowBlockBits;
+  localparam int unsigned MidBits = HighBits / 2;
+  localparam int unsigned TopBits = HighBits - MidBits;
   localparam int unsigned OutCountBits = $clog2(OutDepth + 1);
 
   typedef logic [ClientBits-1:0] client_t;
@@ -111,7 +114,9 @@ module kl_dma_rd
   logic [Clients-1:0] issue_active_q;
   logic [Clients-1:0] issue_seq_q;
   logic [BeatAddrBits-1:0] issue_addr_q[Clients];
-  logic [BeatAddrBits-BeatBits-LowBlockBits-1:0] issue_high_plus_q[Clients];
+  logic [MidBits-1:0] issue_mid_plus_q[Clients];
+  logic [TopBits-1:0] issue_top_plus_q[Clients];
+  logic [Clients-1:0] issue_mid_ones_q;
   logic [Clients-1:0] issue_fresh_q;
   count_t issue_left_q[Clients];
 
@@ -208,15 +213,21 @@ module kl_dma_rd
     // each client adds its own burst, so the arbiter only enables the update
     assign next_left[client] = issue_left_q[client] - count_t'(burst_beats[client]);
     // A burst that reaches the block end moves to the next block. Only the low 8 bits of
-    // the block number are counted here, and the high part plus one is kept in a register,
-    // so no long carry follows the arbiter. That register lags a change of the high part
-    // by a cycle, and the next carry into it is 256 blocks away.
+    // the block number are counted here. The high part plus one is kept in registers, so
+    // no long carry follows the arbiter. They lag a change of the high part by a cycle,
+    // and the next carry into it is 256 blocks away.
     logic [BlockBits-1:0] block;
+    logic [MidBits-1:0] mid;
+    logic [TopBits-1:0] top;
+    logic low_ones;
     logic [BlockBits-1:0] block_next;
 
     assign block = issue_addr_q[client][BeatAddrBits-1:BeatBits];
+    assign {top, mid} = block[BlockBits-1:LowBlockBits];
+    assign low_ones = &block[LowBlockBits-1:0];
     assign block_next = {
-      &block[LowBlockBits-1:0] ? issue_high_plus_q[client] : block[BlockBits-1:LowBlockBits],
+      low_ones && issue_mid_ones_q[client] ? issue_top_plus_q[client] : top,
+      low_ones ? issue_mid_plus_q[client] : mid,
       block[LowBlockBits-1:0] + 1'b1
     };
     assign next_block[client] = burst_beats[client] == to_boundary;
@@ -461,7 +472,8 @@ module kl_dma_rd
         entry_q[client][0] <= '0;
         entry_q[client][1] <= '0;
         issue_addr_q[client] <= '0;
-        issue_high_plus_q[client] <= '0;
+        issue_mid_plus_q[client] <= '0;
+        issue_top_plus_q[client] <= '0;
         issue_left_q[client] <= '0;
         order_write_q[client] <= '0;
         order_receive_q[client] <= '0;
@@ -479,6 +491,7 @@ module kl_dma_rd
       end
       issue_active_q <= '0;
       issue_fresh_q <= '0;
+      issue_mid_ones_q <= '0;
       issue_seq_q <= '0;
       slot_used_q <= '0;
       slot_seq_q <= '0;
@@ -544,10 +557,14 @@ module kl_dma_rd
         order_q[ar_winner][ar_order_write[SlotBits-1:0]] <= free_slot;
         order_write_q[ar_winner] <= ar_order_write + 1'b1;
       end
-      // a new request waits one cycle, in which its high block part plus one is formed
+      // A new request waits one cycle, in which its high block part plus one is formed.
+      // The two halves are added and registered apart, because synthesis builds one
+      // 48-bit increment as a ripple chain whatever its form in the source.
       for (int client = 0; client < Clients; client++) begin
         issue_fresh_q[client] <= 1'b0;
-        issue_high_plus_q[client] <= issue_addr_q[client][BeatAddrBits-1:BeatBits+LowBlockBits] + 1'b1;
+        issue_mid_plus_q[client] <= issue_addr_q[client][BeatBits+LowBlockBits+:MidBits] + 1'b1;
+        issue_top_plus_q[client] <= issue_addr_q[client][BeatAddrBits-1-:TopBits] + 1'b1;
+        issue_mid_ones_q[client] <= &issue_addr_q[client][BeatBits+LowBlockBits+:MidBits];
         if (ar_grant && ar_winner == client_t'(client)) begin
           issue_left_q[client] <= next_left[client];
           issue_addr_q[client] <= next_addr[client];
@@ -750,6 +767,13 @@ module kl_dma_rd
     assert property (@(posedge clk) disable iff (!rst_n)
         rd_req_valid[client] && rd_req_ready[client] |-> rd_req[client].len != '0)
     else $error("kl_dma_rd: client %0d requested 0 bytes", client);
+
+    assert property (@(posedge clk) disable iff (!rst_n) burst_ready[client]
+        |-> {issue_mid_ones_q[client] ? issue_top_plus_q[client]
+        : issue_addr_q[client][BeatAddrBits-1-:TopBits], issue_mid_plus_q[client]}
+        == issue_addr_q[client][BeatAddrBits-1:BeatBits+LowBlockBits] + 1'b1
+        || !(&issue_addr_q[client][BeatBits+:LowBlockBits]))
+    else $error("kl_dma_rd: client %0d high block part plus one is stale", client);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif
