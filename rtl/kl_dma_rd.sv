@@ -335,6 +335,8 @@ module kl_dma_rd
     logic beat_here;
     logic room;
     logic in_flight;
+    logic [1:0] axi_more;
+    logic [1:0] axi_all;
 
     assign drain_entry[client] = entry_q[client][drain_seq_q[client]];
     assign head_slot[client] = order_q[client][order_drain_q[client][SlotBits-1:0]];
@@ -350,10 +352,16 @@ module kl_dma_rd
     assign room = {1'b0, out_count[client]} + (OutCountBits + 1)'(in_flight)
         < (OutCountBits + 1)'(OutDepth);
 
+    // Both entries are compared and the sequence bit picks a result, because that bit
+    // fans out to the whole entry and comes late.
+    for (genvar seq = 0; seq < 2; seq++) begin : g_seq
+      assign axi_more[seq] = axi_done_q[client] < entry_q[client][seq].axi_beats;
+      assign axi_all[seq]  = axi_done_q[client] == entry_q[client][seq].axi_beats;
+    end
+
     assign normal = drain_entry[client].valid && !drain_entry[client].err && !err_sent_q[client];
-    assign want_read[client] = normal && axi_done_q[client] < drain_entry[client].axi_beats
-        && beat_here;
-    assign want_flush[client] = normal && axi_done_q[client] == drain_entry[client].axi_beats;
+    assign want_read[client] = normal && axi_more[drain_seq_q[client]] && beat_here;
+    assign want_flush[client] = normal && axi_all[drain_seq_q[client]];
     assign want_err[client] = drain_entry[client].valid && drain_entry[client].err
         && !err_sent_q[client];
     assign op_request[client] = room && (want_read[client] || want_flush[client]
