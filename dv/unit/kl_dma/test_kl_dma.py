@@ -419,6 +419,30 @@ async def read_throughput(dut):
     bench.report()
 
 
+@cocotb.test(timeout_time=60_000 * CLK_NS, timeout_unit="ns")
+async def write_throughput(dut):
+    """A long write streams near one beat per cycle, and short writes are timed for the record."""
+    rng = random.Random(seed() + 7)
+    bench = await setup(dut, rng)
+    length = 8192
+    payload = bytes(rng.randrange(256) for _ in range(length))
+    start = bench.clock.now
+    await bench.run_writes(0, [(WRITE_BASE, length, 0, payload, False)])
+    cycles = bench.clock.now - start
+    rate = beats(length) / cycles
+    dut._log.info("%d-byte write: %d beats in %d cycles, %.3f beats per cycle", length, beats(length), cycles, rate)
+    bench.check(rate >= 0.9, f"long write rate {rate:.3f} beats per cycle")
+
+    # one-beat writes give one burst each, so the planner's turn-round shows here
+    shorts = [(WRITE_BASE + 0x4000 + 0x40 * index, BEAT, index % 8, bytes([index]) * BEAT, False) for index in range(64)]
+    start = bench.clock.now
+    await bench.run_writes(0, shorts)
+    cycles = bench.clock.now - start
+    dut._log.info("%d one-beat writes in %d cycles, %.2f cycles each", len(shorts), cycles, cycles / len(shorts))
+    assert await bench.wait_idle(), "busy stayed high after the writes"
+    bench.report()
+
+
 @cocotb.test(timeout_time=200_000 * CLK_NS, timeout_unit="ns")
 async def read_errors(dut):
     """SLVERR and DECERR inside a request end its stream with err, later requests are clean."""
