@@ -20,8 +20,7 @@ RAMS = ("kl_ram_sp", "kl_ram_1r1w")
 # Every net inside the module is left unmatched, so eqy compares only the ports
 # and each output gets a partition with all the state behind it. The wrapper
 # eq_top holds reset in the first cycle. The RAM wrappers stay black boxes, whose
-# inputs are compared and whose read data is one free value for both copies, and
-# registers start at zero in both copies. SAT temporal induction settles most
+# inputs are compared and whose read data is one free input for both copies. SAT temporal induction settles most
 # partitions, and ABC's PDR gets the rest. Both are proofs without a bound.
 EQY_TEMPLATE = """\
 [options]
@@ -54,9 +53,28 @@ timeout {timeout}
 # A row listed here is proved the other way round: every net keeps its name in
 # both copies but the mutated register, the registers that guard its reads and
 # the logic between them, so eqy cuts the design at the matched nets and takes
-# them as equal. The partitions are smaller, but each must hold by itself.
+# them as equal. A matched register is a free input of every partition that reads
+# it, so registers without a reset may hold any value there. The unmatched
+# registers stay inside their partitions, and reset is a free input from the
+# first cycle, so every run that begins with reset is covered. The partitions are
+# smaller, but each must hold by itself. SAT induction is tried first, and PDR
+# takes a partition whose invariant is longer than the induction depth. A row
+# whose unmatched state reaches a wide partition (the entry table of M08) runs
+# PDR first, because SAT induction cannot close it at any depth and only burns
+# its time limit there.
+#
+# masked names an output that is compared only while its valid is high, in
+# both copies alike, because the consumer reads it only then.
 UNMATCHED = {
-    "M29": ["eng_term_q", "eng_term_valid_q"],
+    "M08": {"nets": ["walk_q", "walk_done", "state_q"], "order": ("pdr", "sat")},
+    "M12": {"nets": ["syn_iter_q", "g_end*exhausted", "state_q"]},
+    "M15": {
+        "nets": ["failed_q", "state_q", "fetched_status", "fetched_valid"],
+        "masked": {"fetched_status": "fetched_valid"},
+    },
+    "M24": {"nets": ["group_col_word_q", "group_valid_q"]},
+    "M28": {"nets": ["info_beats_q", "next_info", "next_shift", "next_keep", "state_q"]},
+    "M29": {"nets": ["eng_term_q", "eng_term_valid_q"]},
 }
 
 MATCHED_TEMPLATE = """\
@@ -72,17 +90,24 @@ splitnets on
 [match *]
 {nomatch}
 
-[strategy sat]
-use sat
-depth 5
-timeout {timeout}
-
-[strategy pdr]
-use sby
-engine abc pdr
-xprop off
-timeout {timeout}
+{strategies}
 """
+
+STRATEGIES = {
+    "sat": "[strategy sat]\nuse sat\ndepth {depth}\ntimeout {timeout}\n",
+    "pdr": "[strategy pdr]\nuse sby\nengine abc pdr\nxprop off\ntimeout {timeout}\n",
+}
+
+# Every undefined constant and undriven net becomes a free input of its own,
+# numbered the same way in both copies, so eqy matches it by name and gold and
+# gate see the same value. Registers then start at zero in both.
+UNDEFINED = """\
+setundef -anyseq
+select -set free t:$anyseq %co:+[Y] t:$anyseq %d
+rename -enumerate -pattern eq_undef_% @free
+delete t:$anyseq
+setundef -undriven -expose
+setundef -zero -init"""
 
 MATCHED_SCRIPT = """\
 read_slang -D SYNTHESIS --keep-hierarchy {files} --top {top}
@@ -92,7 +117,7 @@ proc
 flatten
 memory_map
 opt_clean
-setundef -zero -init"""
+{undefined}"""
 
 READ_SCRIPT = """\
 read_slang -D SYNTHESIS --keep-hierarchy {files} {wrapper} --top eq_top
@@ -102,7 +127,7 @@ proc
 flatten
 memory_map
 opt_clean
-setundef -zero -init"""
+{undefined}"""
 
 PORTS_SCRIPT = """\
 read_slang -D SYNTHESIS {files} --top {top}
@@ -121,6 +146,10 @@ def rtl_files(rtl_copy):
         except ValueError:
             mapped.append(Path(path))
     return mapped
+
+
+def joined(paths):
+    return " ".join(map(str, paths))
 
 
 def module_ports(files, top, work):
@@ -150,7 +179,38 @@ def write_wrapper(top, ports, out):
     return out
 
 
-def prove(row, out, snapshot, timeout, top=None):
+def write_masked_wrapper(top, ports, masked, out):
+    """eq_top joins each masked output to its valid and zeroes it while the valid is low.
+
+    The valid leaves only as the top bit of the joined port, through a mux, so the
+    valid inside the module stays unmatched and is worked out from its state.
+    """
+    valids = set(masked.values())
+    declarations = []
+    for name, direction, width in ports:
+        if name in masked or name in valids:
+            continue
+        kind = "input" if direction == "input" else "output"
+        declarations.append(f"    {kind} logic [{width - 1}:0] {name}")
+    widths = {name: width for name, _, width in ports}
+    for name, valid in masked.items():
+        declarations.append(f"    output logic [{widths[name]}:0] {valid}_{name}")
+    lines = ["module eq_top (", ",\n".join(declarations), ");"]
+    for name in list(masked) + sorted(valids):
+        lines.append(f"  logic [{widths[name] - 1}:0] dut_{name};")
+    connections = []
+    for name, _, _ in ports:
+        inner = name in masked or name in valids
+        connections.append(f"      .{name}(dut_{name})" if inner else f"      .{name}({name})")
+    lines += [f"  {top} dut (", ",\n".join(connections), "  );"]
+    for name, valid in masked.items():
+        lines.append(f"  assign {valid}_{name} = dut_{valid} ? {{1'b1, dut_{name}}} : '0;")
+    lines.append("endmodule")
+    out.write_text("\n".join(lines) + "\n")
+    return out
+
+
+def prove(row, out, snapshot, timeout, limit, top=None):
     work = out / row["id"] / "equiv"
     rtl_copy, target, note = prepare(row, work, snapshot)
     if target is None:
@@ -162,34 +222,49 @@ def prove(row, out, snapshot, timeout, top=None):
     rams = " ".join(f"{name}*" for name in RAMS)
     job = work / "mutant.eqy"
     if row["id"] in UNMATCHED:
+        setup = UNMATCHED[row["id"]]
+        nets = setup["nets"]
+        gate_files = rtl_files(rtl_copy)
+        masked = setup.get("masked")
+        if masked:
+            ports = module_ports(gold_files, top, work)
+            wrapper = write_masked_wrapper(top, ports, masked, work / "eq_top.sv")
+            gold_files = gold_files + [wrapper]
+            gate_files = gate_files + [wrapper]
+            inner = sorted(set(masked) | set(masked.values()))
+            nets = [f"dut.{name}" for name in nets] + [f"dut_{name}" for name in inner]
+            top = "eq_top"
         nomatch = []
-        for name in UNMATCHED[row["id"]]:
+        for name in nets:
             nomatch += [f"gold-nomatch {name}*", f"gate-nomatch {name}*"]
+        strategies = []
+        for name in setup.get("order", ("sat", "pdr")):
+            strategies.append(STRATEGIES[name].format(depth=setup.get("depth", 5), timeout=timeout))
         job.write_text(MATCHED_TEMPLATE.format(
-            read_gold=MATCHED_SCRIPT.format(files=" ".join(map(str, gold_files)), top=top, rams=rams),
-            read_gate=MATCHED_SCRIPT.format(files=" ".join(map(str, rtl_files(rtl_copy))), top=top, rams=rams),
+            read_gold=MATCHED_SCRIPT.format(undefined=UNDEFINED, files=joined(gold_files), top=top, rams=rams),
+            read_gate=MATCHED_SCRIPT.format(undefined=UNDEFINED, files=joined(gate_files), top=top, rams=rams),
             nomatch="\n".join(nomatch),
-            timeout=timeout,
+            strategies="\n".join(strategies),
         ))
-        return run_eqy(row, top, work, job, timeout)
+        return run_eqy(row, top, work, job, limit)
     ports = module_ports(gold_files, top, work)
     names = {name for name, _, _ in ports}
     if not {"clk", "rst_n"} <= names:
         return False, f"{row['id']}: {top} has no clk and rst_n ports"
     wrapper = write_wrapper(top, ports, work / "eq_top.sv")
     job.write_text(EQY_TEMPLATE.format(
-        read_gold=READ_SCRIPT.format(files=" ".join(map(str, gold_files)), wrapper=wrapper, rams=rams),
-        read_gate=READ_SCRIPT.format(files=" ".join(map(str, rtl_files(rtl_copy))), wrapper=wrapper, rams=rams),
+        read_gold=READ_SCRIPT.format(undefined=UNDEFINED, files=joined(gold_files), wrapper=wrapper, rams=rams),
+        read_gate=READ_SCRIPT.format(undefined=UNDEFINED, files=joined(rtl_files(rtl_copy)), wrapper=wrapper, rams=rams),
         timeout=timeout,
     ))
-    return run_eqy(row, top, work, job, timeout)
+    return run_eqy(row, top, work, job, limit)
 
 
-def run_eqy(row, top, work, job, timeout):
+def run_eqy(row, top, work, job, limit):
     log = work / "eqy.log"
     try:
         result = subprocess.run(["eqy", "-f", "-d", str(work / "eqy"), str(job)], capture_output=True,
-                                text=True, timeout=4 * timeout, env=tmp_env())
+                                text=True, timeout=limit, env=tmp_env())
         text = result.stdout + result.stderr
         code = result.returncode
     except subprocess.TimeoutExpired as err:
@@ -227,7 +302,8 @@ def main():
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--out", type=Path, default=OUT)
     parser.add_argument("--top", help="module to compare (default: the one that holds the line)")
-    parser.add_argument("--timeout", type=int, default=600, help="time limit of the proof in seconds")
+    parser.add_argument("--timeout", type=int, default=600, help="time limit of one partition in seconds")
+    parser.add_argument("--limit", type=int, default=5400, help="time limit of the whole run in seconds")
     args = parser.parse_args()
     out = args.out.resolve()
     rows = {row["id"]: row for row in read_table(args.table)[2]}
@@ -246,7 +322,7 @@ def main():
             print(f"{ident}: {row_file(rows[ident])} is gone")
             failed += 1
             continue
-        proved, message = prove(rows[ident], out, snapshot, args.timeout, args.top)
+        proved, message = prove(rows[ident], out, snapshot, args.timeout, args.limit, args.top)
         print(message, flush=True)
         failed += not proved
     return 1 if failed else 0
