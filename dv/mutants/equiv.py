@@ -63,17 +63,30 @@ timeout {timeout}
 # PDR first, because SAT induction cannot close it at any depth and only burns
 # its time limit there.
 #
+# merge joins the bit partitions of the named nets into one partition each. A
+# module with a wide code table input otherwise spends most of its time reading
+# thousands of small partitions.
+#
 # masked names an output that is compared only while its valid is high, in
 # both copies alike, because the consumer reads it only then.
 UNMATCHED = {
     "M08": {"nets": ["walk_q", "walk_done", "state_q"], "order": ("pdr", "sat")},
-    "M12": {"nets": ["syn_iter_q", "g_end*exhausted", "state_q"]},
+    "M12": {
+        "nets": ["syn_iter_q", "g_end*exhausted", "state_q"],
+        "merge": ["land_pad", "row_base_pad", "row_weight_pad", "processed_pad", "table_q"],
+    },
     "M15": {
         "nets": ["failed_q", "state_q", "fetched_status", "fetched_valid"],
         "masked": {"fetched_status": "fetched_valid"},
     },
-    "M24": {"nets": ["group_col_word_q", "group_valid_q"]},
-    "M28": {"nets": ["info_beats_q", "next_info", "next_shift", "next_keep", "state_q"]},
+    "M24": {
+        "nets": ["group_col_word_q", "group_valid_q"],
+        "merge": ["pair", "old_parts", "ctx_wr", "ctx_new", "ctx_q", "code_q", "g_add"],
+    },
+    "M28": {
+        "nets": ["info_beats_q", "next_info", "next_shift", "next_keep", "state_q"],
+        "merge": ["code_q", "hdr_q"],
+    },
     "M29": {"nets": ["eng_term_q", "eng_term_valid_q"]},
 }
 
@@ -89,7 +102,7 @@ splitnets on
 
 [match *]
 {nomatch}
-
+{partition}
 {strategies}
 """
 
@@ -234,15 +247,25 @@ def prove(row, out, snapshot, timeout, limit, top=None):
             inner = sorted(set(masked) | set(masked.values()))
             nets = [f"dut.{name}" for name in nets] + [f"dut_{name}" for name in inner]
             top = "eq_top"
+        undefined = UNDEFINED
+        if masked:
+            # The wrapper gives every port net a second name, and gold and gate can
+            # pick different names of one net as its driver, which eqy then takes
+            # for two free inputs. Keep one name per net in each copy.
+            undefined += "\nopt_clean -purge"
         nomatch = []
         for name in nets:
             nomatch += [f"gold-nomatch {name}*", f"gate-nomatch {name}*"]
         strategies = []
         for name in setup.get("order", ("sat", "pdr")):
             strategies.append(STRATEGIES[name].format(depth=setup.get("depth", 5), timeout=timeout))
+        partition = ""
+        if setup.get("merge"):
+            partition = "\n[partition *]\n" + "\n".join(f"merge {name}*" for name in setup["merge"]) + "\n"
         job.write_text(MATCHED_TEMPLATE.format(
-            read_gold=MATCHED_SCRIPT.format(undefined=UNDEFINED, files=joined(gold_files), top=top, rams=rams),
-            read_gate=MATCHED_SCRIPT.format(undefined=UNDEFINED, files=joined(gate_files), top=top, rams=rams),
+            partition=partition,
+            read_gold=MATCHED_SCRIPT.format(undefined=undefined, files=joined(gold_files), top=top, rams=rams),
+            read_gate=MATCHED_SCRIPT.format(undefined=undefined, files=joined(gate_files), top=top, rams=rams),
             nomatch="\n".join(nomatch),
             strategies="\n".join(strategies),
         ))
