@@ -86,6 +86,7 @@ UNMATCHED = {
     "M28": {
         "nets": ["info_beats_q", "next_info", "next_shift", "next_keep", "state_q"],
         "merge": ["code_q", "hdr_q"],
+        "purge": True,
     },
     "M29": {"nets": ["eng_term_q", "eng_term_valid_q"]},
 }
@@ -248,10 +249,10 @@ def prove(row, out, snapshot, timeout, limit, top=None):
             nets = [f"dut.{name}" for name in nets] + [f"dut_{name}" for name in inner]
             top = "eq_top"
         undefined = UNDEFINED
-        if masked:
-            # The wrapper gives every port net a second name, and gold and gate can
-            # pick different names of one net as its driver, which eqy then takes
-            # for two free inputs. Keep one name per net in each copy.
+        if masked or setup.get("purge"):
+            # A net with two names (a port wrapper, or an output assigned from a
+            # register) can get different drivers in gold and gate, which eqy then
+            # takes for two free inputs. Keep one name per net in each copy.
             undefined += "\nopt_clean -purge"
         nomatch = []
         for name in nets:
