@@ -114,7 +114,9 @@ STRATEGIES = {
 
 # Every undefined constant and undriven net becomes a free input of its own,
 # numbered the same way in both copies, so eqy matches it by name and gold and
-# gate see the same value. Registers then start at zero in both.
+# gate see the same value. Should the numbering ever pair two different sources,
+# the proof still covers every value the gate can take there. Registers then
+# start at zero in both.
 UNDEFINED = """\
 setundef -anyseq
 select -set free t:$anyseq %co:+[Y] t:$anyseq %d
