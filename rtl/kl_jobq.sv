@@ -150,6 +150,9 @@ module kl_jobq
   logic [RINGS-1:0] ring_has_room;
   logic [RINGS-1:0] ring_blocked;
   logic [RINGS-1:0][RoomBits-1:0] ring_pending;
+  logic [RINGS-1:0][RoomBits-1:0] ring_pending_q;
+  logic alloc_valid_q;
+  logic [RING_BITS-1:0] alloc_ring_q;
 
   // dispatch
   logic action_load;
@@ -209,8 +212,28 @@ module kl_jobq
         ring_pending[ring_q[job]] = ring_pending[ring_q[job]] + 1'b1;
       end
     end
+  end
+
+  // ring room, a cycle late
+  // The room comes from the pending counts of the previous cycle plus the job allocated
+  // in it, so the count and the compare stay off the pick path. It never overstates the
+  // room, and a job that leaves its ring frees the room one cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_pending_q <= '0;
+      alloc_valid_q  <= 1'b0;
+      alloc_ring_q   <= '0;
+    end else begin
+      ring_pending_q <= ring_pending;
+      alloc_valid_q  <= alloc_valid;
+      alloc_ring_q   <= alloc_ring;
+    end
+  end
+
+  always_comb begin
     for (int unsigned ring = 0; ring < RINGS; ring++) begin
-      ring_has_room[ring] = ring_pending[ring] < RoomBits'(RingRoom);
+      ring_has_room[ring] = ring_pending_q[ring] +
+          RoomBits'(alloc_valid_q && alloc_ring_q == RING_BITS'(ring)) < RoomBits'(RingRoom);
     end
   end
 
@@ -712,6 +735,13 @@ module kl_jobq
         state_q[job]
     ) == JOB_FETCH)
     else $error("kl_jobq: job %0d left without a completion record", job);
+  end
+
+  // the late room never lets a ring fetch past its share
+  for (genvar ring = 0; ring < RINGS; ring++) begin : g_room_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ring_has_room[ring] |-> ring_pending[ring] < RoomBits'(RingRoom))
+    else $error("kl_jobq: ring %0d fetches with no room left", ring);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif
