@@ -43,7 +43,7 @@ elab:
 	$(ELAB_CMD)
 	@echo "elab: no latches, loops, undriven or multiply driven nets"
 
-ci: lint test elab mutants
+ci: lint test elab coverage formal mutants
 
 # Line and branch coverage: the suite again on Verilator, merged into one report
 # of the RTL, then the top-level cover points
