@@ -23,22 +23,37 @@ data over a 128-bit AXI4 manager. Software programs it over AXI4-Lite.
    kl_intrinsic -> kl_vnu -> kl_perm (x h) -> kl_cnp -> kl_perm (/ h) -+
 ```
 
+## Release
+
+This is release 1.0 of Klatovy-LDPC. It has every feature that the
+requirements list, and no known data corruption or hang. The whole top meets
+450 MHz at the slow corner in synthesis. It does not yet pass every layout
+check of a release: some units have not been laid out from the release RTL,
+and one misses hold when laid out alone. These and the other open points are
+listed under Known issues.
+
 ## Features
 
-- Codes from a 16-entry code table: Z of 16, 32, 48 or 64, base matrices up
-  to 12 by 24, N up to 384 symbols, row weights 3 to 12, rates 1/3 to 5/6,
-  block dual-diagonal parity part, checked on commit.
-- Decoding from 6-bit bit LLRs: de-rate-matching with puncturing, shortening
-  and repetition, saturating HARQ combining into 32 slots of 2,304 LLRs,
-  layered EMS with n_m = 16, bubble-check elementary check nodes and two frames
-  interleaved layer by layer, early stop on a zero syndrome.
-- Systematic encoding with rate matching.
-- Four strict-priority submission rings, one completion ring, abort by tag,
-  flush by ring, interrupt coalescing.
+Each feature is shown by the tests named beside it. Unit tests are in
+`dv/unit/<unit>`, top-level tests in `dv/top` (cocotb test names).
+
+| Feature | Shown by |
+|---|---|
+| Code table of 16 entries (Z of 16, 32, 48 or 64, base matrices up to 12 by 24, N up to 384 symbols, row weights 3 to 12, rates 1/3 to 5/6), checked on commit with a reason for every refusal | kl_regs `commit_every_code`, top `RegisterTest`, `QueueCornerTest` |
+| Decoding of 6-bit bit LLRs from a descriptor to a completion record, bit-exact with the model | top `DecodeSweepTest`, `AcceptanceTest` (200 frames) |
+| De-rate-matching with puncturing, shortening and repetition | kl_ratematch tests, top `PunctureShortenTest`, `DecodeCornerTest` |
+| Saturating HARQ combining into 32 slots of 2,304 LLRs, serialized per slot | kl_ratematch tests, top `HarqTest`, `RaceCornerTest` |
+| Layered EMS with n_m = 16, bubble-check ECNs, two frames interleaved layer by layer, early stop on a zero syndrome, 1 to 30 iterations | kl_ecn, kl_cnp and kl_decoder testbenches, top `DecodeCornerTest`, `RowWeightTest` |
+| Systematic encoding with rate matching, codewords checked with galois | kl_enc tests, top `EncodeTest` |
+| Four strict-priority submission rings, one completion ring, abort by tag, flush by ring, interrupt coalescing | kl_jobq and kl_regs tests, top `QueueCornerTest`, `AbortTest`, `AbortPhaseTest`, `AbortEarlyDecodingTest`, `FlushTest`, `CompletionRingTest` |
+| AXI4 manager with unaligned starts and lengths, 4 KB splits and per-job error reporting | kl_dma tests, top `ReadErrorTest`, `DescriptorErrorTest`, `BadDescriptorTest`, `CompletionOrderTest` |
+| Reset in mid-traffic and an access in the first cycle after it | top `ResetTest`, kl_sync_reset test |
+| ASAP7 macro RAMs behind the RAM wrappers | kl_ram_sp and kl_ram_1r1w tests, kl_decoder and top tests with `KL_ASAP7_MACROS` |
 
 The design is described in `doc/design.rst`, the ports, registers and memory
-formats in `doc/interface.rst`, and the review findings in
-`doc/design_review.rst`. Software includes `sw/klatovy_ldpc_regs.h`.
+formats in `doc/interface.rst`, the review findings in
+`doc/design_review.rst`, and the top-level test plan with its cover points in
+`doc/test_plan.rst`. Software includes `sw/klatovy_ldpc_regs.h`.
 
 ## Layout
 
@@ -47,7 +62,10 @@ formats in `doc/interface.rst`, and the review findings in
 | rtl/ | RTL, one module per file, and the `.f` file lists (`rtl/klatovy_ldpc.f` is the shipped build) |
 | dv/model/ | bit-exact NumPy model (`klmodel`), floating-point FFT-domain sum-product reference, accuracy study |
 | dv/unit/, dv/top/ | cocotb testbenches of the units and of the top level |
+| dv/gate/ | gate-level runs of the synthesized top |
+| dv/mutants/ | the mutation table (deliberate test bugs, applied to copies) and its runner |
 | dv/tests/cases/ | test inputs written by the project (codes and their generator) |
+| formal/ | proofs and their property modules |
 | doc/ | specification and design documents (reStructuredText) |
 | syn/ | constraints and layout settings |
 | sw/ | register header |
@@ -61,78 +79,95 @@ The test command is
 make ci
 ```
 
-which runs `make lint`, `make test`, `make elab` and `make mutants`.
-`.ci/run` installs what they need and calls it. `make test` runs the model
-tests, every unit testbench and the shorter top-level tests on the simulator,
-in parallel. The long tests (the 200-frame acceptance run, the throughput run
-and the rest of the top level) run with `make test-slow`. Other targets are
-`make coverage` (every testbench again on Verilator), `make formal`,
-`make synth`, `make synth-<unit>`, `make pnr`, `make accuracy` and
-`make versions`. The tools that run each step and their versions are listed in
+which runs `make lint`, `make test`, `make elab`, `make coverage`,
+`make formal` and `make mutants`. `.ci/run` installs what they need and calls
+it. Job counts follow `nproc`.
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the shipped build, with flops and with macro models |
+| `make test` | model tests, every unit testbench and the shorter top-level tests on the simulator, from a random start state with assertions on |
+| `make elab` | elaboration of the whole design with no latch, loop, undriven or multiply driven net |
+| `make coverage` | the same tests on Verilator, one merged line and branch report of `rtl/` that fails below 90 %, then the top-level cover points, which fail if one is not hit |
+| `make formal` | every proof in `formal/` (`formal/README.rst`) |
+| `make mutants` | all 30 rows of `dv/mutants/mutants.csv` |
+| `make test-slow` | the 200-frame acceptance run, the throughput run and the longer top-level tests |
+| `make synth`, `make synth-<unit>` | synthesis of the whole top or of one unit at the slow corner |
+| `make pnr PNR_UNIT=<unit>`, `make pnr-equiv`, `make pnr-report` | layout of one unit, equivalence of its routed netlist, and the table of every laid-out unit (`syn/README.rst`) |
+| `make gate-sim`, `make gate-reset` | the synthesized top in the simulator: one decode, and reset from X |
+| `make accuracy` | the accuracy and HARQ studies on the model |
+
+The tools that run each step and their versions are listed in
 `tools/README.rst`.
 
 ## Measured results
 
-Each figure was measured by the make target named beside it. The targets are
-the requirements' figures.
+Each figure was measured by the make target named beside it, on the RTL of
+this release unless the row says otherwise. The targets are the requirements'
+figures.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Decoder core, n192_r12 at 6 iterations, two frames in flight | 3,600 cycles per frame | 2,352 cycles per frame | `make test` (kl_decoder testbench) |
-| Fixed-point model against the float FFT-domain sum-product, n192_r12, FER 1e-2, 2,000 frames a point, 30 iterations | within 0.25 dB | 0.148 dB (1.898 against 1.750 dB, offset 3) | `make accuracy` |
-| Top level, n192_r12 at 6 iterations, back-to-back stream, 200-cycle memory read latency, load and unload overlapped | 3,600 cycles per frame | 2,266 cycles per frame (about 114 Mb/s at 450 MHz) | `make test-slow` (top-level `ThroughputTest`) |
-| Acceptance, 200 frames across the four test codes and four Eb/N0 points each | output bits, iteration counts and syndrome weights equal to the model's | all 200 equal | `make test-slow` (top-level `AcceptanceTest`) |
-| HARQ, n192_r12, 300 model frames at 1.5 dB per version | combined at least as good as either version | 300 combined, 209 and 215 alone | `make accuracy` |
-| ECN alone, worst setup slack at the slow corner, 450 MHz | 0 ps or more | +784 ps | `make synth-ecn` |
-| kl_cnp, worst setup slack at the slow corner | 0 ps or more | +685 ps (93,001 registers, 160 macros) | `make synth-cnp` |
-| kl_dma, kl_ratematch, kl_unload, worst setup slack at the slow corner | 0 ps or more | +99, +168 and +313 ps | `make synth-dma`, `make synth-ratematch`, `make synth-unload` |
-| Proofs of ordering, ownership and completeness (kl_dma, kl_unload, kl_ratematch, kl_cnp scheduler, kl_jobq) | every job decided | 12 of 12 pass, 6 unbounded and 6 bounded at 8 to 55 cycles (formal/README.rst) | `make formal` |
-| Whole top, worst setup slack at the slow corner, ideal clock | 0 ps or more | -78.6 ps (1,101,821 cells, 254,015 registers, 481 macros, 223,085 um2) | `make synth` |
-| kl_ecn, kl_unload, kl_perm, kl_intrinsic, kl_regs, kl_enc laid out one by one | routed, no DRC violation, no negative setup or hold slack at either corner | all routed with 0 DRC violations and no negative slack; worst hold +2.0 ps (kl_regs, fast corner) | `make pnr PNR_UNIT=<unit>` (figures per unit in syn/README.rst) |
-| Routed netlists of those units against their RTL | equivalent | equivalent for five; kl_regs gets no answer | `make pnr-equiv PNR_UNIT=<unit>` |
+| Decoder core, n192_r12 at 6 iterations, two frames in flight | 3,600 cycles per frame | 2,352 cycles per frame | `make test` (kl_decoder rate testbench) |
+| Decoder core, n384_r56 (Z = 16, row weight 12) at 6 iterations | none given | 5,728 cycles per frame (CNP input floor 4,608) | `make test` (kl_decoder rate testbench) |
+| CNP input rate for rows of weight 12 | one row every 192 cycles | one every 192 cycles | `make test` (kl_cnp `test_kl_cnp_weight12_every_192`) |
+| Top level, n192_r12 at 6 iterations, back-to-back stream, 200-cycle memory read latency, load and unload overlapped | 3,600 cycles per frame | 2,266 cycles per frame (about 114 Mb/s at 450 MHz), on the same commit as the acceptance run | `make test-slow` (top-level `ThroughputTest`) |
+| Acceptance, 200 frames across the four test codes and four Eb/N0 points each | output bits, iteration counts and syndrome weights equal to the model's | all 200 equal, on the commit before the last job queue change (the ring room) | `make test-slow` (top-level `AcceptanceTest`) |
+| Fixed-point model against the float FFT-domain sum-product, n192_r12, FER 1e-2, 2,000 frames a point, 30 iterations | within 0.25 dB | 0.148 dB (1.898 against 1.750 dB, offset 3), from an earlier run on the same model | `make accuracy` |
+| HARQ, n192_r12, 300 model frames at 1.5 dB per version | combined at least as good as either version | 300 combined, 209 and 215 alone, from an earlier run on the same model | `make accuracy` |
+| Line and branch coverage of `rtl/`, whole suite merged | 90 % each | 96.5 % of lines, 96.9 % of branches, no exclusions | `make coverage` |
+| Top-level cover points of `doc/test_plan.rst` | every point hit | 38 of 38 | `make coverage` |
+| Proofs (formal/README.rst) | every job decided | 15 of 15 pass: 7 unbounded, 8 bounded at 8 to 55 cycles | `make formal` |
+| Mutants, 30 deliberate one-line test bugs | every row killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent with eqy from reset, none waived | `make mutants` (proofs by `python3 dv/mutants/equiv.py MNN`) |
+| Whole top, worst setup slack at the slow corner, ideal clock | 0 ps or more | +28.3 ps (1,109,010 cells, 254,435 registers, 481 macros, 223,636 um²), no endpoint below zero | `make synth` |
+| Units alone, worst setup slack at the slow corner | 0 ps or more | kl_jobq +284.2, kl_dma +226.2, kl_ratematch +178.3, kl_cnp +647.6, kl_vnu +744.4, kl_decoder +47.9 ps; kl_ecn +784 ps from an earlier run on the same kl_ecn RTL | `make synth-<unit>` |
+| Units laid out (syn/README.rst) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 17 units routed with no unrouted net and no DRC violation; kl_layer_front misses hold by 31.1 ps at BC; see Known issues for what is missing | `make pnr PNR_UNIT=<unit>`, `make pnr-report` |
+| Routed netlists against their RTL | equivalent | equivalent for 11 of those layouts, and for kl_regs, kl_layer_jobs, kl_layer_out and kl_layer_syn once laid out again with in-range RAM reads; kl_ratematch and kl_layer_front get no answer | `make pnr-equiv PNR_UNIT=<unit>` |
+| Synthesized top in the simulator: one n192_r12 decode, and reset from X | decode equal to the model, every control output known after reset | reset passes on the release netlist; the decode passed on the netlist of an earlier commit | `make gate-sim`, `make gate-reset` |
+| `.ci/run` on a clean clone | about an hour on 2 cores | 23 minutes on 8 cores and about 96 minutes of CPU time, so about 50 minutes on 2 cores (estimated, not run on 2 cores) | `.ci/run` |
 
 ## Known issues
 
-- A row of weight 12 holds the CNP output port for 13 slots of 16 cycles,
-  because the fixed output schedule leaves one gap between its outputs. The
-  CNP therefore takes one weight-12 row every 208 cycles instead of 192, and
-  decoding with the Z = 16, rate-5/6 code is about 8 % slower than the
-  design's budget (dv/unit/kl_cnp `test_kl_cnp_weight12_every_192`, kept in
-  as a known failure). The throughput target's code is not affected.
-- Of the 30 mutants (dv/mutants/mutants.csv), 22 are killed. Five (M08,
-  M15, M24, M28, M29) change only a reset value that is overwritten before it
-  is read, and were shown equivalent with a Yosys and ABC miter of the clean
-  and the mutated module, not with eqy or mcy. Three still survive: M02 in
-  kl_dma and M23 in kl_ratematch need the tests written beside them in the
-  table, and M12 in kl_layer looks equivalent but its proof timed out. So
-  `make mutants` runs the rows of kl_cnp, kl_ecn, kl_enc, kl_jobq, kl_regs and
-  kl_unload, and not yet those of kl_dma, kl_ratematch and kl_layer.
-- The Verilator runs of the kl_dma, kl_ratematch and kl_unload testbenches
-  start from reset values instead of a random state, because Verilator's
-  random clock level gives an edge at time 0 that reaches the register
-  assertions before the testbench drives reset. Their simulator runs start
-  from a random state.
-- The proofs of kl_dma's streams (10 cycles) and of kl_jobq (8 cycles, with the
-  descriptor fetch replaced by assumptions) are shallow, the CNP scheduler's
-  output-timing properties are checked in simulation only, and `make formal`
-  is not part of CI.
-- Line and branch coverage (`make coverage`) has been measured per unit by
-  the unit's own runs, not as one merged report of the whole suite, so the
-  90 % figure is not yet shown for the block.
-- The whole top misses 450 MHz in synthesis by 78.6 ps (`make synth`). The
-  failing paths start in kl_jobq, where one cycle counts the pending jobs per
-  ring, picks a ring and adds its base into the fetch address (42 levels, ten
-  endpoints), and in kl_ratematch_rx, where the window steering chains six
-  terms (-22.3 ps). Both need a register stage in the RTL. This was the first
-  synthesis of the final RTL, and the clock was not relaxed.
-- The top is over 40,000 cells and is laid out unit by unit. kl_cnp,
-  kl_layer, kl_vnu, kl_ratematch, kl_dma and kl_jobq have not been laid out
-  yet. The equivalence check of kl_regs' routed netlist ends without an
-  answer. The synthesized netlist has not run a top-level test or been
-  started from X.
-- Hold repair after the clock tree (syn/hold.tcl) grows the routed units to
-  1.3 to 2.1 times their synthesized cell count.
-- The decoder has not been simulated with the ASAP7 macro models
-  (`KL_ASAP7_MACROS`), only with the behavioural RAMs.
+- Not every unit is laid out from the release RTL. kl_layer_back,
+  kl_layer_mem and kl_layer_sched have not been laid out. kl_layer_front
+  misses hold by 31.1 ps at the fast corner when laid out alone (every failing
+  endpoint starts at an input port), after two attempts. kl_dma routes clean
+  on its second layout, which needed a lower utilization and a hold margin
+  on the command line (syn/README.rst). kl_jobq,
+  kl_ratematch, kl_unload, kl_cnp_proc, kl_cnp_sched, kl_vnu_msg and
+  kl_vnu_dec were laid out with an earlier hold repair and before `rst_n` had
+  input delays, and kl_jobq, kl_regs and the kl_layer units changed after
+  their layouts. The whole top is laid out unit by unit because it has about
+  1.1 million cells.
+- The routed netlist of kl_ratematch gets no answer from the equivalence
+  check, because its layout predates the RAM wrapper's in-range reads. The
+  same held for kl_regs and the kl_layer units, which were proved equal once
+  laid out again from the fixed RTL.
+- The gate-level decode ran on the netlist of an earlier commit (with the
+  job queue and rate matcher fixes, before the later decoder, AXI4 manager and
+  job queue changes). The reset check ran on the release netlist. A
+  gate-level decode takes about 20 minutes and 9 GB.
+- The whole top's synthesis margin is small (+28.3 ps in the decoder's job
+  table, +36.2 ps in the AXI4 manager) and has moved by over 100 ps between
+  runs of nearly the same RTL, so a change anywhere can bring a miss back
+  (syn/README.rst).
+- Proofs are bounded for kl_jobq (8, 11 and 15 cycles, one whole decode job
+  at the smallest size), the kl_dma streams (10 cycles, which reaches one
+  single-beat read but not the order of two requests), the kl_unload streams
+  and one soft-buffer job. The CNP scheduler's output proof holds by
+  induction for rows of weight 3 only, and heavier rows are checked in the
+  simulator (formal/README.rst).
+- `make mutants` checks that the six equivalent rows' lines are still in
+  place but does not run their eqy proofs again, which take 1.5 to 7 minutes
+  each (`python3 dv/mutants/equiv.py MNN`). M15's proof compares the rate
+  matcher's fetched status only while its valid is high, which is how the soft
+  buffer reads it.
+- The ABORTED record of a decoding job is written when the abort reaches the
+  decoder, before its in-flight passes leave the pipeline. Those passes read
+  and write nothing, so no data is touched. The specification does not say
+  whether the record waits for them.
+- A write port of the AXI4 manager offers its next burst one cycle after each
+  burst it issues, to keep the burst selection off the arbiter path. Long
+  writes and runs of one-beat writes measured the same as before.
 - Verilator 5.052 computes `128'(word >> n)` wrongly when `word` is a packed
   two-dimensional array. kl_ratematch_rx uses a flat vector to avoid it.
