@@ -123,7 +123,7 @@ figures.
 | Units alone, worst setup slack at the slow corner | 0 ps or more | kl_jobq +284.2, kl_dma +226.2, kl_ratematch +178.3, kl_cnp +647.6, kl_vnu +744.4, kl_decoder +47.9 ps; kl_ecn +784 ps from an earlier run on the same kl_ecn RTL | `make synth-<unit>` |
 | Units laid out (syn/README.rst) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 17 units routed with no unrouted net and no DRC violation; kl_layer_front misses hold by 31.1 ps at BC; see Known issues for what is missing | `make pnr PNR_UNIT=<unit>`, `make pnr-report` |
 | Routed netlists against their RTL | equivalent | equivalent for 11 of those layouts, and for kl_regs, kl_layer_jobs, kl_layer_out and kl_layer_syn once laid out again with in-range RAM reads; kl_ratematch and kl_layer_front get no answer | `make pnr-equiv PNR_UNIT=<unit>` |
-| Synthesized top in the simulator: one n192_r12 decode, and reset from X | decode equal to the model, every control output known after reset | reset passes on the release netlist; the decode passed on the netlist of an earlier commit | `make gate-sim`, `make gate-reset` |
+| Synthesized top in the simulator: one n192_r12 decode, and reset from X | decode equal to the model, every control output known after reset | both pass on the release netlist (the decode in about 15 minutes) | `make gate-sim`, `make gate-reset` |
 | `.ci/run` on a clean clone | about an hour on 2 cores | 23 minutes on 8 cores and about 96 minutes of CPU time, so about 50 minutes on 2 cores (estimated, not run on 2 cores) | `.ci/run` |
 
 ## Known issues
@@ -143,10 +143,6 @@ figures.
   check, because its layout predates the RAM wrapper's in-range reads. The
   same held for kl_regs and the kl_layer units, which were proved equal once
   laid out again from the fixed RTL.
-- The gate-level decode ran on the netlist of an earlier commit (with the
-  job queue and rate matcher fixes, before the later decoder, AXI4 manager and
-  job queue changes). The reset check ran on the release netlist. A
-  gate-level decode takes about 20 minutes and 9 GB.
 - The whole top's synthesis margin is small (+28.3 ps in the decoder's job
   table, +36.2 ps in the AXI4 manager) and has moved by over 100 ps between
   runs of nearly the same RTL, so a change anywhere can bring a miss back
