@@ -263,19 +263,14 @@ module kl_layer_sched
     assign halt[slot] = state_q[slot] == SLOT_RUN &&
         (converged || exhausted || abort_pending_q[slot]);
 
+    assign finish[slot] = halt[slot] || (state_q[slot] == SLOT_RUN && aborted);
+
     always_comb begin
-      finish[slot] = 1'b0;
       finish_status[slot] = KL_ST_ABORTED;
-      if (state_q[slot] == SLOT_RUN) begin
-        if (converged) begin
-          finish[slot] = 1'b1;
-          finish_status[slot] = KL_ST_OK;
-        end else if (exhausted) begin
-          finish[slot] = 1'b1;
-          finish_status[slot] = KL_ST_DECODE_FAIL;
-        end else if (aborted || abort_pending_q[slot]) begin
-          finish[slot] = 1'b1;
-        end
+      if (converged) begin
+        finish_status[slot] = KL_ST_OK;
+      end else if (exhausted) begin
+        finish_status[slot] = KL_ST_DECODE_FAIL;
       end
     end
 
