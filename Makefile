@@ -106,8 +106,10 @@ synth:
 	mkdir -p $(SYN_OUT)
 	$(SYNTH_CMD) 2>&1 | tee $(SYN_OUT)/synth.log
 
-# One unit alone, such as make synth-ecn: rtl/kl_ecn.f if there is one, else kl_pkg and rtl/kl_ecn.sv
-unit_sources = $(if $(wildcard rtl/kl_$(1).f),rtl/kl_$(1).f,rtl/kl_pkg.sv rtl/kl_$(1).sv)
+# One unit alone, such as make synth-ecn: rtl/kl_ecn.f if there is one, the decoder's list for
+# the layer units, else kl_pkg and rtl/kl_ecn.sv
+unit_list = $(firstword $(wildcard rtl/kl_$(1).f) $(if $(filter layer_%,$(1)),rtl/kl_decoder.f))
+unit_sources = $(if $(call unit_list,$(1)),$(call unit_list,$(1)),rtl/kl_pkg.sv rtl/kl_$(1).sv)
 
 synth-%: SYN_TOP = kl_$*
 synth-%: SYN_SOURCES = $(call unit_sources,$*)
@@ -135,10 +137,13 @@ PNR_UNIT ?=
 PNR_TOP = $(if $(PNR_UNIT),kl_$(PNR_UNIT),$(TOP))
 PNR_NETLIST = $(CURDIR)/$(BUILD)/synth/$(PNR_TOP)/$(PNR_TOP).v
 PNR_OUT = $(CURDIR)/$(BUILD)/pnr/$(PNR_TOP)
+PNR_INPUTS = $(if $(PNR_UNIT),$(call unit_sources,$(PNR_UNIT)),$(TOP_FILES)) $(SDC) $(wildcard syn/*.mk syn/*.tcl)
 pnr:
 	@if [ -z "$(FLOW_HOME)" ]; then echo "$@: FLOW_HOME is not set"; exit 1; fi
 	$(MAKE) $(if $(PNR_UNIT),synth-$(PNR_UNIT),synth)
+	rm -rf $(PNR_OUT)
 	mkdir -p $(PNR_OUT)
+	python3 tools/layout_report.py --record $(PNR_OUT)/inputs.json --inputs $(PNR_INPUTS)
 	$(PNR_CMD) 2>&1 | tee $(PNR_OUT)/flow.log
 
 # Equivalence of the routed netlist to its RTL, after make pnr with the same PNR_UNIT
@@ -157,7 +162,8 @@ pnr-equiv:
 	$(EQUIV_CMD) 2>&1 | tee $(SYN_OUT)/equiv.log
 
 # Figures of every unit laid out; a unit in the list without a layout or a check is an error
-PNR_REPORT_UNITS ?= ecn perm intrinsic regs enc layer_front layer_jobs layer_out layer_syn
+PNR_REPORT_UNITS ?= ecn perm intrinsic regs enc unload jobq ratematch dma cnp_proc cnp_sched \
+  vnu_msg vnu_dec layer_front layer_back layer_mem layer_sched layer_jobs layer_out layer_syn
 PNR_REPORT_ARGS ?=
 pnr-report:
 	python3 tools/layout_report.py --build $(BUILD) --units $(PNR_REPORT_UNITS) $(PNR_REPORT_ARGS)

@@ -28,3 +28,16 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY ?= 0.60
+
+# Per-unit settings, each with its reason
+
+# Pins of kl_layer_front (9,698) need a larger die edge than 45 % gives
+ifeq ($(DESIGN_NAME),kl_layer_front)
+export CORE_UTILIZATION = 30
+endif
+
+# kl_dma at 45 % ended with 3 router DRC violations and 0.7 ps short of hold at BC
+ifeq ($(DESIGN_NAME),kl_dma)
+export CORE_UTILIZATION = 40
+export HOLD_SLACK_MARGIN = 5
+endif
