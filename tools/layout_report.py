@@ -158,6 +158,42 @@ def equivalence(unit_dir, unit, netlist):
     return words.get(verdict, verdict.lower()), code == 0 and verdict == "EQUIVALENT"
 
 
+def list_files(paths):
+    """The files behind each input, with file lists (.f) opened, in order."""
+    files = []
+    for name in paths:
+        path = Path(name)
+        if path.suffix != ".f":
+            files.append(path)
+            continue
+        words = []
+        for line in read_text(path).splitlines():
+            words += re.sub(r"(//|#).*", "", line).split()
+        nested = iter(words)
+        for word in nested:
+            if word in ("-f", "-F"):
+                files += list_files([next(nested)])
+            elif not word.startswith("+"):
+                files.append(Path(word))
+    return files
+
+
+def fingerprint(paths):
+    return {str(path): hashlib.sha256(read_text(path).encode()).hexdigest() for path in list_files(paths)}
+
+
+def layout_inputs(unit_dir):
+    """Refuse a layout whose RTL, constraints or settings differ from the tree's."""
+    path = unit_dir / "inputs.json"
+    try:
+        recorded = json.loads(read_text(path))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path}: {error}") from error
+    changed = [name for name, digest in recorded.items() if fingerprint([name]).get(name) != digest]
+    if changed:
+        raise ReportError(f"laid out from other inputs than the tree's: {' '.join(changed)}")
+
+
 def unit_row(build, unit):
     """Every figure of one unit; a figure that cannot be read is None, with its error kept."""
     unit_dir = build / "pnr" / unit
@@ -181,6 +217,7 @@ def unit_row(build, unit):
             values = (None,) * len(names)
         row.update(zip(names, values))
 
+    figure(["inputs"], lambda: layout_inputs(unit_dir))
     figure(["synthesized"], lambda: synthesized_cells(build / "synth" / unit))
     figure(["metrics"], lambda: flow_metrics(log_dir))
     figure(["hold"], lambda: hold_buffers(netlist))
@@ -188,6 +225,7 @@ def unit_row(build, unit):
     figure(["checks"], lambda: final_checks(report_dir))
     figure(["equivalence", "equal"], lambda: equivalence(unit_dir, unit, netlist))
 
+    row.pop("inputs")
     metrics = row.pop("metrics")
     row["routed"] = metrics and int(metrics["finish__design__instance__count__stdcell"])
     row["area"] = metrics and metrics["finish__design__instance__area"]
@@ -262,12 +300,25 @@ def print_table(rows, rst):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument(
-        "--units", nargs="+", required=True, help="units that must have been laid out, such as ecn or kl_ecn"
-    )
+    parser.add_argument("--units", nargs="+", help="units that must have been laid out, such as ecn or kl_ecn")
+    parser.add_argument("--record", type=Path, help="write the digests of --inputs to this file and stop")
+    parser.add_argument("--inputs", nargs="+", help="RTL, file lists, constraints and settings of a layout")
     parser.add_argument("--build", type=Path, default=Path("build"), help="build folder")
     parser.add_argument("--rst", action="store_true", help="print the table for an .rst file")
     args = parser.parse_args()
+
+    if args.record:
+        if not args.inputs:
+            parser.error("--record needs --inputs")
+        try:
+            digests = fingerprint(args.inputs)
+        except ReportError as error:
+            print(f"error: {error}", file=sys.stderr)
+            return 1
+        args.record.write_text(json.dumps(digests, indent=1) + "\n")
+        return 0
+    if not args.units:
+        parser.error("--units is required")
 
     rows = []
     for name in args.units:
