@@ -178,18 +178,43 @@ def list_files(paths):
     return files
 
 
-def fingerprint(paths):
-    return {str(path): hashlib.sha256(read_text(path).encode()).hexdigest() for path in list_files(paths)}
+UNIT_BLOCK = re.compile(r"^ifeq \(\$\(DESIGN_NAME\),(?P<unit>\w+)\)$")
 
 
-def layout_inputs(unit_dir):
+def settings_text(text, unit):
+    """A make file's lines that can act on this unit: no comments, no other unit's block."""
+    kept = []
+    other = False
+    for line in text.splitlines():
+        stripped = line.strip()
+        match = UNIT_BLOCK.match(stripped)
+        if match:
+            other = match["unit"] != unit
+        if not other and stripped and not stripped.startswith("#"):
+            kept.append(stripped)
+        if stripped == "endif":
+            other = False
+    return "\n".join(kept)
+
+
+def fingerprint(paths, unit):
+    digests = {}
+    for path in list_files(paths):
+        text = read_text(path)
+        if path.suffix == ".mk":
+            text = settings_text(text, unit)
+        digests[str(path)] = hashlib.sha256(text.encode()).hexdigest()
+    return digests
+
+
+def layout_inputs(unit_dir, unit):
     """Refuse a layout whose RTL, constraints or settings differ from the tree's."""
     path = unit_dir / "inputs.json"
     try:
         recorded = json.loads(read_text(path))
     except json.JSONDecodeError as error:
         raise ReportError(f"{path}: {error}") from error
-    changed = [name for name, digest in recorded.items() if fingerprint([name]).get(name) != digest]
+    changed = [name for name, digest in recorded.items() if fingerprint([name], unit).get(name) != digest]
     if changed:
         raise ReportError(f"laid out from other inputs than the tree's: {' '.join(changed)}")
 
@@ -217,7 +242,7 @@ def unit_row(build, unit):
             values = (None,) * len(names)
         row.update(zip(names, values))
 
-    figure(["inputs"], lambda: layout_inputs(unit_dir))
+    figure(["inputs"], lambda: layout_inputs(unit_dir, unit))
     figure(["synthesized"], lambda: synthesized_cells(build / "synth" / unit))
     figure(["metrics"], lambda: flow_metrics(log_dir))
     figure(["hold"], lambda: hold_buffers(netlist))
@@ -303,15 +328,16 @@ def main():
     parser.add_argument("--units", nargs="+", help="units that must have been laid out, such as ecn or kl_ecn")
     parser.add_argument("--record", type=Path, help="write the digests of --inputs to this file and stop")
     parser.add_argument("--inputs", nargs="+", help="RTL, file lists, constraints and settings of a layout")
+    parser.add_argument("--unit", help="with --record: the unit laid out, such as kl_ecn")
     parser.add_argument("--build", type=Path, default=Path("build"), help="build folder")
     parser.add_argument("--rst", action="store_true", help="print the table for an .rst file")
     args = parser.parse_args()
 
     if args.record:
-        if not args.inputs:
-            parser.error("--record needs --inputs")
+        if not args.inputs or not args.unit:
+            parser.error("--record needs --inputs and --unit")
         try:
-            digests = fingerprint(args.inputs)
+            digests = fingerprint(args.inputs, args.unit)
         except ReportError as error:
             print(f"error: {error}", file=sys.stderr)
             return 1
