@@ -143,7 +143,7 @@ pnr:
 	$(MAKE) $(if $(PNR_UNIT),synth-$(PNR_UNIT),synth)
 	rm -rf $(PNR_OUT)
 	mkdir -p $(PNR_OUT)
-	python3 tools/layout_report.py --record $(PNR_OUT)/inputs.json --inputs $(PNR_INPUTS)
+	python3 tools/layout_report.py --record $(PNR_OUT)/inputs.json --unit $(PNR_TOP) --inputs $(PNR_INPUTS)
 	$(PNR_CMD) 2>&1 | tee $(PNR_OUT)/flow.log
 
 # Equivalence of the routed netlist to its RTL, after make pnr with the same PNR_UNIT
