@@ -379,6 +379,14 @@ has not is passed on as uniform. A pass killed at its frame's end or by an
 abort reads nothing, so its other-edge message is passed on as uniform too,
 because the RAM output still holds an older word.
 
+An abort of a decoding frame acts at the next pass issue. The issue gate sees
+only registered stop conditions, so a pass that issues in the cycle the abort
+arrives is entered as killed, like the passes already in flight. The decoder
+answers ABORTED as soon as the abort reaches it, without waiting for the killed
+passes to leave the pipeline. They read and write nothing, so the decoder slot
+can take its next frame at once. A syndrome pass still running for the aborted
+frame does not end the next frame, even when its syndrome is zero.
+
 Datapath units
 ~~~~~~~~~~~~~~
 
@@ -479,3 +487,60 @@ at issue rather than inside the CNP, and every output keeps its fixed time and
 so its RAM time slot. The table counts each store's age from its accept. When
 the age reaches a unit's start time for that weight, the unit's sequencer in
 kl_cnp_sched takes up the row and drives the unit's commands to all 16 lanes.
+
+Job queue
+---------
+
+kl_jobq keeps a table of eight jobs between the descriptor fetch and the
+completion writer, and each ring keeps its jobs in descriptor order. The
+dispatch arbiter (kl_jobq_arb) picks one step for the head job of the
+highest-priority ring that can go, which is a load, an encode or an abort. The
+step is registered and the table applies it in the next cycle, and no step is
+picked in that cycle, so every pick sees the ring heads, HARQ slots and
+contexts as the last step left them. A step therefore takes two cycles, far
+less than any job.
+
+The fetch reads a ring's next descriptor only while the ring has room in the
+table. The room is taken from the previous cycle's counts plus the job
+allocated in that cycle, so it never overstates the room, and a job that
+leaves frees its room a cycle later. The ring pick only registers the ring's
+base and index, and the descriptor address is added in the two stages after
+it. RING_HEAD reaches the fetch through a register, which is why a RING_HEAD
+write counts from the second cycle after it.
+
+The completion writer takes done jobs round robin while the completion ring is
+enabled and has a free entry, and writes each record as one 16-byte beat. The
+room check is registered and lags the producer index by a cycle. A take fills
+the writer's address stage, so no record is taken in the cycle after it, and
+the lag never lets two records into one free entry. For example, with one free
+entry and two jobs done in the same cycle, one record is written and the other
+waits until software moves CPL_TAIL.
+
+AXI4 manager
+------------
+
+kl_dma cuts every client request into bursts as the interface specification
+describes. Each write port forms the burst it offers a cycle ahead, from its
+registered plan (beat count, whether the buffered data covers the burst, next
+address and bytes left), so the arbiter's take only selects registered values.
+Loading a new request or having a burst taken leaves the port idle for one
+cycle before it offers the next burst. A run of one-beat writes from one
+client therefore issues a burst at most every second cycle, which is far more
+than the four writes in flight allow at a 200-cycle write response.
+
+At each burst only the low 8 bits of the address's block number are counted.
+The high part plus one is kept in registers, added as two halves, so no long
+carry follows the arbiter. These registers lag a change of the high part by a
+cycle, which is never seen because the next carry into it is 256 blocks away,
+and a new request waits one cycle while its high part plus one is formed.
+
+RAM wrappers
+------------
+
+Every RAM sits behind kl_ram_sp or kl_ram_1r1w, which build an array over 4,096
+bits from ASAP7 macro tiles and a smaller one from flops. A read past the last
+word is an error, and the wrapper's assertion reports it. The read still gives
+a defined value, so that simulation and the netlist agree. The flop build
+returns 0, and the macro build returns 0 past its last tile but the tile's own
+word between the last word and the end of the last tile. For example, a
+300-word macro build reads the tile's word at address 300, not 0.
