@@ -113,9 +113,8 @@ row whose test has not landed says so.
      - Low
      - N_OP = 16, so an ECN operation takes 19 cycles and keeps pace at row
        weight 12.
-     - kl_cnp ``weight12_then_weight3``, top-level ``RowWeightTest``. A
-       weight-12 row still takes 208 cycles of the output port instead of 192
-       (``weight12_every_192``, a known issue)
+     - kl_cnp ``weight12_then_weight3``, top-level ``RowWeightTest``, and
+       kl_cnp ``weight12_every_192`` since the outputs leave back to back
    * - DR-14
      - Slot 0 decodes a row-weight-12 code and slot 1 a row-weight-3 code.
        The CNP's backward and merge units were busy with slot 0's row, so
@@ -158,3 +157,119 @@ row whose test has not landed says so.
        response, and IDLE also needs no AXI transaction outstanding.
      - Top-level ``CompletionOrderTest`` with write responses delayed by
        200 cycles
+
+Changes after the first review
+------------------------------
+
+The architecture changes made after the first review got the same review, from
+the requirements, the design document, the interface specification and the
+change descriptions, without the RTL. The rows below are its findings. Among
+the cases worked through without a fault were rows of weight 3, 12 and 3 in a
+row through the CNP (the two-entry output buffer and FIFO are never exceeded,
+and the first output leaves at least 3 cycles before the next row can overwrite
+it), a COMBINE loading its slot while an abort hits the NEW that is still
+decoding (the NEW completes ABORTED with COMBINED = 1, so software knows its
+LLRs stay in the slot), and loads queued back to back with the rate matcher's
+new fetch (still one every 279 cycles on n384_r13).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-19
+     - Rows of weight 3 reserved back to back by the layer scheduler, whose
+       lead from the reservation to the first input beat is 33 cycles. The
+       plan has a row hold its store until its last output beat has left,
+       which is 33 + 112 = 145 cycles from the reservation. Three stores then
+       take a weight-3 row every 49 cycles at best, not every 16 dc = 48 as the
+       plan says, and the fourth row finds no free store. Passes issue on
+       16-cycle boundaries, so every third pass would slip by an edge slot
+       (53 cycles a pass on average instead of 48). Weights 4 to 12 have room
+       (177 cycles against 192 at weight 4).
+     - Medium
+     - Open in the plan. A store's RAM words are last read by merge 1, 47
+       cycles after the first input beat at weight 3 and 373 at weight 12,
+       which is at least 53 cycles before the last output beat leaves at every
+       weight. A new row writes its store 48 cycles after its reservation at
+       the earliest. So a store can safely be freed when its age from the
+       reservation reaches the row's life counted from its first input beat,
+       33 cycles before the last beat. The plan should give that rule and
+       these margins instead of the last beat. Holding the store to the last
+       beat would slow every weight-3 code.
+     - kl_cnp ``test_kl_cnp_lead33`` (``back_to_back``: weight-3 rows every 48
+       cycles at a lead of 33, every output equal to the model)
+   * - DR-20
+     - A frame that converges in its first or third iteration is aborted at
+       every third cycle from 51 cycles before its answer to just after it,
+       so that many aborts land while its last syndrome pass runs, and the
+       next frame takes the same decoder slot four cycles after the abort.
+       The plan did not say when the decoder answers ABORTED, what a pass
+       issued in the abort's cycle does, or whether a zero syndrome still to
+       come from the aborted frame could end the next frame on the slot.
+     - Low
+     - The design document now says that a pass issued in the abort's cycle is
+       entered as killed, that the decoder answers ABORTED at once because
+       killed passes read and write nothing, and that a late syndrome of the
+       aborted frame does not end the next one. The interface specification
+       should say that the ABORTED record does not wait for the killed passes.
+     - kl_decoder ``test_kl_decoder_abort_first_syndrome`` and
+       ``test_kl_decoder_abort_later_syndrome`` (every victim ABORTED or equal
+       to the model, every next frame equal to the model), and
+       ``test_kl_decoder_abort`` (``abort_on_pass_issue``)
+   * - DR-21
+     - The completion ring has one free entry and two jobs are done in the
+       same cycle. The plan did not say that the room check is registered and
+       lags the producer index by a cycle, so it could not show that the
+       second record waits. It also left out the registered dispatch step and
+       the ring room taken a cycle late.
+     - Low
+     - The design document (section "Job queue") now gives the registered
+       step, the late ring room and the completion room rule.
+     - kl_jobq ``test_kl_jobq`` (``completion_ring_full``: eleven records
+       behind a ring of three, CPL_HEAD stops at 3 and none is lost,
+       ``prefetch_hides_latency``, ``slot_serialization``)
+   * - DR-22
+     - A one-beat write follows a 16-beat write on one write port, or a client
+       sends 64 one-beat writes. The plan did not say that a port offers its
+       next burst only a cycle after each take, or that the high address part
+       is kept a cycle late, so neither the rate nor the carry into the high
+       part could be checked from it.
+     - Low
+     - The design document (section "AXI4 manager") now states both. At a
+       200-cycle write response the four writes in flight allow one burst per
+       50 cycles, so the idle cycle costs nothing.
+     - kl_dma ``test_kl_dma`` (``write_throughput``: 0.953 beats per cycle on
+       an 8 KB write, 4.09 cycles per one-beat write, and
+       ``block_carry_after_request``)
+   * - DR-23
+     - A read past the last word of a RAM wrapper. The plan did not say what
+       it returns. A probe gave 0 in the flop build, 0 past the last tile of
+       a macro build, and the tile's own word between the last word and the end
+       of the last tile (word 300 of a 300-word macro build), and the
+       wrapper's assertion reported each such read.
+     - Low
+     - The design document (section "RAM wrappers") now says that such a read
+       is an error and what each build returns.
+     - The wrappers' range assertions, which no test named in this table fired
+   * - DR-24
+     - Software posts six descriptors on ring 1 with a RING_HEAD write and
+       writes FLUSH for ring 1 three cycles later, the soonest the register
+       interface takes it. All six lie between RING_TAIL and RING_HEAD at the
+       time of the FLUSH write and none has its read issued, so the interface
+       specification has all six complete FLUSHED. The first three run
+       normally instead, and their reads leave the job queue three to five
+       cycles after the FLUSH write, because the fetch had already picked them
+       and the pick now runs two stages ahead of the read. With six cycles
+       between the writes, four run.
+     - Low
+     - Open. Either the flush also marks the jobs of the ring that the fetch
+       has picked and whose read has not left the job queue, which are read
+       anyway for their TAG, or the interface specification gives the number
+       of cycles after the FLUSH write in which a read can still leave and
+       run normally. Every descriptor still completes exactly once.
+     - kl_jobq ``test_kl_jobq_flush_behind_head``, a known issue
