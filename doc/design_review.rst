@@ -192,17 +192,24 @@ new fetch (still one every 279 cycles on n384_r13).
        (53 cycles a pass on average instead of 48). Weights 4 to 12 have room
        (177 cycles against 192 at weight 4).
      - Medium
-     - Open in the plan. A store's RAM words are last read by merge 1, 47
-       cycles after the first input beat at weight 3 and 373 at weight 12,
-       which is at least 53 cycles before the last output beat leaves at every
-       weight. A new row writes its store 48 cycles after its reservation at
-       the earliest. So a store can safely be freed when its age from the
-       reservation reaches the row's life counted from its first input beat,
-       33 cycles before the last beat. The plan should give that rule and
-       these margins instead of the last beat. Holding the store to the last
-       beat would slow every weight-3 code.
+     - Open in the plan. We propose to free a store when its row's last
+       output starts, at age 33 + ``kl_cnp_out_start(dc, 0)`` from the
+       reservation. By then every sequencer has taken up the row, and its RAM
+       words were last read (by merge 1, 47 cycles after the first input beat
+       at weight 3 and 373 at weight 12) at least 37 cycles earlier at every
+       weight. Three stores then cover rows 16 dc apart at every weight (129
+       cycles against 144 at weight 3). Freeing at the row's life counted from
+       the reservation, 33 cycles before the last beat, can let a new row take
+       the store 17 cycles before the old row's last output starts (weights 3,
+       4 and 4 back to back, if the table picks the freed store while another
+       is free), which is safe only if the output sequencer no longer reads
+       the store's age by then. Holding the store to the last beat would slow
+       every weight-3 code.
      - kl_cnp ``test_kl_cnp_lead33`` (``back_to_back``: weight-3 rows every 48
-       cycles at a lead of 33, every output equal to the model)
+       cycles at a lead of 33, every output equal to the model), and
+       ``test_kl_cnp_store_reuse`` (weights 3, 4 and 4, the third row taken
+       17 cycles before the first row's last output starts, every output on
+       time and equal to the model)
    * - DR-20
      - A frame that converges in its first or third iteration is aborted at
        every third cycle from 51 cycles before its answer to just after it,
