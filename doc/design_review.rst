@@ -239,7 +239,8 @@ new fetch (still one every 279 cycles on n384_r13).
        step, the late ring room and the completion room rule.
      - kl_jobq ``test_kl_jobq`` (``completion_ring_full``: eleven records
        behind a ring of three, CPL_HEAD stops at 3 and none is lost,
-       ``prefetch_hides_latency``, ``slot_serialization``)
+       ``prefetch_hides_latency``, ``slot_serialization``), and the proof
+       ``kl_jobq_slots`` (11 cycles)
    * - DR-22
      - A one-beat write follows a 16-beat write on one write port, or a client
        sends 64 one-beat writes. The plan did not say that a port offers its
@@ -252,7 +253,8 @@ new fetch (still one every 279 cycles on n384_r13).
        50 cycles, so the idle cycle costs nothing.
      - kl_dma ``test_kl_dma`` (``write_throughput``: 0.953 beats per cycle on
        an 8 KB write, 4.09 cycles per one-beat write, and
-       ``block_carry_after_request``)
+       ``block_carry_after_request``), and the proof ``kl_dma_wr_wvalid``
+       (unbounded)
    * - DR-23
      - A read past the last word of a RAM wrapper. The plan did not say what
        it returns. A probe gave 0 in the flop build, 0 past the last tile of
