@@ -332,7 +332,8 @@ Abort during the LLR fetch                            Reads stop, the fetch drai
                                                       untouched, unless combining has begun, which
                                                       finishes first (COMBINED = 1)
 Abort of a job waiting for or in a decoder slot       Passes in flight drain, no output, ABORTED,
-                                                      COMBINED = 1
+                                                      COMBINED = 1. The record does not wait for the
+                                                      passes in flight, which read and write nothing
 Abort of a job that is unloading or encoding          No effect, the job completes normally
 Abort racing a completion                             If the record's write has started, the abort has no
                                                       effect. Exactly one record is written either way

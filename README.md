@@ -158,10 +158,6 @@ figures.
   each (`python3 dv/mutants/equiv.py MNN`). M15's proof compares the rate
   matcher's fetched status only while its valid is high, which is how the soft
   buffer reads it.
-- The ABORTED record of a decoding job is written when the abort reaches the
-  decoder, before its in-flight passes leave the pipeline. Those passes read
-  and write nothing, so no data is touched. The specification does not say
-  whether the record waits for them.
 - A write port of the AXI4 manager offers its next burst one cycle after each
   burst it issues, to keep the burst selection off the arbiter path. Long
   writes and runs of one-beat writes measured the same as before.
