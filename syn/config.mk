@@ -41,3 +41,9 @@ ifeq ($(DESIGN_NAME),kl_dma)
 export CORE_UTILIZATION = 40
 export HOLD_SLACK_MARGIN = 5
 endif
+
+# kl_ratematch at a 2 um halo put a staging tile's pin column 2 um from the next
+# tile and ended with 23 router DRC violations at those pins
+ifeq ($(DESIGN_NAME),kl_ratematch)
+export MACRO_PLACE_HALO = 5 5
+endif
