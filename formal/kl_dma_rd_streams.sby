@@ -8,7 +8,7 @@ timeout 600
 abc bmc3
 
 [script]
-read_slang -D FORMAL --top kl_dma_rd_formal kl_pkg.sv kl_ram_pkg.sv kl_ram_1r1w.sv kl_dma_fifo.sv kl_dma_rd.sv kl_dma_rd_props.sv kl_dma_rd_formal.sv
+read_slang -D FORMAL --top kl_dma_rd_formal kl_pkg.sv kl_ram_pkg.sv kl_ram_1r1w.sv kl_dma_fifo.sv kl_dma_pick.sv kl_dma_rd.sv kl_dma_rd_props.sv kl_dma_rd_formal.sv
 prep -top kl_dma_rd_formal
 cutpoint w:u_dut.aligned
 opt_clean
@@ -26,6 +26,7 @@ rtl/kl_pkg.sv
 rtl/kl_ram_pkg.sv
 rtl/kl_ram_1r1w.sv
 rtl/kl_dma_fifo.sv
+rtl/kl_dma_pick.sv
 rtl/kl_dma_rd.sv
 formal/kl_dma_rd_props.sv
 formal/kl_dma_rd_formal.sv

@@ -8,7 +8,7 @@ timeout 600
 abc bmc3
 
 [script]
-read_slang -D FORMAL --top kl_dma_wr_formal kl_pkg.sv kl_ram_pkg.sv kl_ram_1r1w.sv kl_dma_fifo.sv kl_dma_wr_port.sv kl_dma_wr.sv kl_dma_wr_props.sv kl_dma_wr_formal.sv
+read_slang -D FORMAL --top kl_dma_wr_formal kl_pkg.sv kl_ram_pkg.sv kl_ram_1r1w.sv kl_dma_fifo.sv kl_dma_pick.sv kl_dma_wr_port.sv kl_dma_wr.sv kl_dma_wr_props.sv kl_dma_wr_formal.sv
 prep -top kl_dma_wr_formal
 cutpoint w:u_dut.*u_port.aligned
 opt_clean
@@ -26,6 +26,7 @@ rtl/kl_pkg.sv
 rtl/kl_ram_pkg.sv
 rtl/kl_ram_1r1w.sv
 rtl/kl_dma_fifo.sv
+rtl/kl_dma_pick.sv
 rtl/kl_dma_wr_port.sv
 rtl/kl_dma_wr.sv
 formal/kl_dma_wr_props.sv

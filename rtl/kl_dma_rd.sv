@@ -86,27 +86,6 @@ module kl_dma_rd
     $error("kl_dma_rd: a burst must be a power of two beats within 4 KB");
   end
 
-  // round robin: the first requester after the last winner, else the first one
-  function automatic client_t pick(logic [Clients-1:0] request, client_t last);
-    client_t winner;
-    logic found;
-    winner = last;
-    found  = 1'b0;
-    for (int unsigned client = 0; client < Clients; client++) begin
-      if (request[client] && client_t'(client) > last && !found) begin
-        winner = client_t'(client);
-        found  = 1'b1;
-      end
-    end
-    for (int unsigned client = 0; client < Clients; client++) begin
-      if (request[client] && !found) begin
-        winner = client_t'(client);
-        found  = 1'b1;
-      end
-    end
-    return winner;
-  endfunction
-
   // request table, two entries per client selected by a sequence bit
   entry_t entry_q[Clients][2];
 
@@ -255,9 +234,17 @@ module kl_dma_rd
     end
   end
 
-  assign ar_free   = !ar_valid_q || m_axi_arready;
-  assign ar_winner = pick(burst_ready, ar_last_q);
-  assign ar_grant  = ar_free && any_free && |burst_ready;
+  assign ar_free  = !ar_valid_q || m_axi_arready;
+  assign ar_grant = ar_free && any_free && |burst_ready;
+
+  kl_dma_pick #(
+      .Cfg    (Cfg),
+      .Clients(Clients)
+  ) u_ar_pick (
+      .request(burst_ready),
+      .last   (ar_last_q),
+      .winner (ar_winner)
+  );
 
   // the winner's burst
   logic [BeatAddrBits-1:0] ar_issue_addr;
@@ -412,8 +399,16 @@ module kl_dma_rd
   logic [OffsetBits-1:0] win_offset;
   kl_job_t win_job;
 
-  assign op_grant  = |op_request;
-  assign op_winner = pick(op_request, drain_last_q);
+  assign op_grant = |op_request;
+
+  kl_dma_pick #(
+      .Cfg    (Cfg),
+      .Clients(Clients)
+  ) u_op_pick (
+      .request(op_request),
+      .last   (drain_last_q),
+      .winner (op_winner)
+  );
 
   always_comb begin
     win_kind       = OP_READ;

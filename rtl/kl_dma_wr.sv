@@ -73,26 +73,6 @@ module kl_dma_wr
     logic                last;
   } beat_t;
 
-  function automatic client_t pick(logic [Clients-1:0] request, client_t last);
-    client_t winner;
-    logic found;
-    winner = last;
-    found  = 1'b0;
-    for (int unsigned client = 0; client < Clients; client++) begin
-      if (request[client] && client_t'(client) > last && !found) begin
-        winner = client_t'(client);
-        found  = 1'b1;
-      end
-    end
-    for (int unsigned client = 0; client < Clients; client++) begin
-      if (request[client] && !found) begin
-        winner = client_t'(client);
-        found  = 1'b1;
-      end
-    end
-    return winner;
-  endfunction
-
   // client ports
   logic [BeatAddrBits-1:0] burst_addr[Clients];
   logic [BeatBits:0] burst_beats[Clients];
@@ -152,7 +132,15 @@ module kl_dma_wr
     assign burst_take[client] = aw_grant && aw_winner == client_t'(client);
   end
 
-  assign aw_winner = pick(offer, aw_last_q);
+  kl_dma_pick #(
+      .Cfg    (Cfg),
+      .Clients(Clients)
+  ) u_aw_pick (
+      .request(offer),
+      .last   (aw_last_q),
+      .winner (aw_winner)
+  );
+
   assign aw_grant = (!aw_valid_q || m_axi_awready) && |offer
       && outstanding_q < OutBits'(MaxWrites) && !order_full;
   // The winner's burst is picked by comparing against every client instead of an
