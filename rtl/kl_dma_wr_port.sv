@@ -54,6 +54,43 @@ module kl_dma_wr_port
     kl_job_t                 job;
   } plan_t;
 
+  // a plan's next burst, the state after it and its block number plus one
+  typedef struct packed {
+    burst_t                  beats;
+    logic                    fits;
+    logic [BeatBits-1:0]     next_low;
+    logic                    next_block;
+    count_t                  next_left;
+    logic [LowBlockBits-1:0] low_plus;
+    logic [MidBits-1:0]      mid_plus;
+    logic [TopBits-1:0]      top_plus;
+    logic                    low_ones;
+    logic                    mid_ones;
+  } offer_t;
+
+  // Bursts end on MaxBurst boundaries, so none crosses 4 KB. The block number plus one is
+  // kept in three parts, because synthesis builds a 56-bit increment as a ripple chain
+  // whatever its form in the source.
+  function automatic offer_t plan_offer(logic [BeatAddrBits-1:0] addr, count_t left);
+    offer_t offer;
+    burst_t to_boundary;
+    logic [MidBits-1:0] mid;
+    logic [TopBits-1:0] top;
+    to_boundary = burst_t'(MaxBurst) - burst_t'(addr[BeatBits-1:0]);
+    {top, mid} = addr[BeatAddrBits-1:BeatBits+LowBlockBits];
+    offer.fits = left <= count_t'(to_boundary);
+    offer.beats = offer.fits ? burst_t'(left) : to_boundary;
+    offer.next_low = addr[BeatBits-1:0] + BeatBits'(offer.beats);
+    offer.next_block = offer.beats == to_boundary;
+    offer.next_left = left - count_t'(offer.beats);
+    offer.low_plus = addr[BeatBits+:LowBlockBits] + 1'b1;
+    offer.mid_plus = mid + 1'b1;
+    offer.top_plus = top + 1'b1;
+    offer.low_ones = &addr[BeatBits+:LowBlockBits];
+    offer.mid_ones = &mid;
+    return offer;
+  endfunction
+
   // fill state
   logic fill_active_q;
   logic [OffsetBits-1:0] fill_offset_q;
@@ -75,20 +112,9 @@ module kl_dma_wr_port
   // planner
   logic plan_active_q;
   logic [BeatAddrBits-1:0] plan_addr_q;
-  logic plan_fresh_q;
-  count_t plan_left_q;
   kl_job_t plan_job_q;
+  offer_t offer_q;
   logic [BufBits:0] avail_q;
-  burst_t burst_beats_q;
-  logic burst_fits_q;
-  logic [BeatBits-1:0] next_low_q;
-  logic next_block_q;
-  logic [LowBlockBits-1:0] low_plus_q;
-  logic [MidBits-1:0] mid_plus_q;
-  logic [TopBits-1:0] top_plus_q;
-  logic low_ones_q;
-  logic mid_ones_q;
-  count_t next_left_q;
   plan_t plan_head;
   plan_t plan_new;
   logic plan_empty;
@@ -152,40 +178,43 @@ module kl_dma_wr_port
     end
   end
 
-  // planner: bursts end on MaxBurst boundaries, so none crosses 4 KB
-  burst_t to_boundary;
-  logic   fits;
-  burst_t beats;
-
-  assign to_boundary = burst_t'(MaxBurst) - burst_t'(plan_addr_q[BeatBits-1:0]);
-  assign fits = plan_left_q <= count_t'(to_boundary);
-  assign beats = fits ? burst_t'(plan_left_q) : to_boundary;
-
-  // The block number plus one is registered in three parts, because synthesis builds a
-  // 56-bit increment as a ripple chain whatever its form in the source.
-  logic [  MidBits-1:0] mid;
-  logic [  TopBits-1:0] top;
+  // The offer that follows a take or a load is formed from registers every cycle, so a take
+  // only enables the offer registers and the next burst is on offer in the following cycle.
+  // One plan_offer serves both cases, selected by plan_active_q, because synthesis merges two
+  // copies with the take as their select and puts the whole offer behind the arbiter.
+  logic [BlockBits-1:0] block;
+  logic [MidBits-1:0] mid;
+  logic [TopBits-1:0] top;
   logic [BlockBits-1:0] block_plus;
+  logic [BeatAddrBits-1:0] taken_addr;
+  logic [BeatAddrBits-1:0] next_addr;
+  count_t next_left;
+  offer_t next_offer;
 
-  assign {top, mid} = plan_addr_q[BeatAddrBits-1:BeatBits+LowBlockBits];
+  assign block = plan_addr_q[BeatAddrBits-1:BeatBits];
+  assign {top, mid} = block[BlockBits-1:LowBlockBits];
   assign block_plus = {
-    low_ones_q && mid_ones_q ? top_plus_q : top, low_ones_q ? mid_plus_q : mid, low_plus_q
+    offer_q.low_ones && offer_q.mid_ones ? offer_q.top_plus : top,
+    offer_q.low_ones ? offer_q.mid_plus : mid,
+    offer_q.low_plus
   };
+  assign taken_addr = {offer_q.next_block ? block_plus : block, offer_q.next_low};
+  assign next_addr = plan_active_q ? taken_addr : plan_head.addr;
+  assign next_left = plan_active_q ? offer_q.next_left : plan_head.beats;
+  assign next_offer = plan_offer(next_addr, next_left);
 
-  // The burst on offer is formed a cycle ahead from the plan registers, so a take only
-  // selects registered values. Every load or take costs this port one idle cycle.
-  assign burst_beats = burst_beats_q;
-  assign burst_last = burst_fits_q;
+  assign burst_beats = offer_q.beats;
+  assign burst_last = offer_q.fits;
   assign burst_addr = plan_addr_q;
   assign burst_job = plan_job_q;
-  assign burst_valid = plan_active_q && !plan_fresh_q && avail_q >= (BufBits + 1)'(burst_beats_q);
+  assign burst_valid = plan_active_q && avail_q >= (BufBits + 1)'(offer_q.beats);
   assign plan_load = !plan_active_q && !plan_empty;
 
   logic [BufBits:0] avail_fill;
   logic [BufBits:0] avail_after_take;
 
   assign avail_fill = avail_q + (BufBits + 1)'(stage_valid_q);
-  assign avail_after_take = avail_fill - (BufBits + 1)'(burst_beats_q);
+  assign avail_after_take = avail_fill - (BufBits + 1)'(offer_q.beats);
 
   kl_dma_fifo #(
       .Cfg   (Cfg),
@@ -219,20 +248,9 @@ module kl_dma_wr_port
       stage_valid_q <= 1'b0;
       plan_active_q <= 1'b0;
       plan_addr_q <= '0;
-      plan_fresh_q <= 1'b0;
-      plan_left_q <= '0;
       plan_job_q <= '0;
+      offer_q <= '0;
       avail_q <= '0;
-      burst_beats_q <= '0;
-      burst_fits_q <= 1'b0;
-      next_low_q <= '0;
-      next_block_q <= 1'b0;
-      low_plus_q <= '0;
-      mid_plus_q <= '0;
-      top_plus_q <= '0;
-      low_ones_q <= 1'b0;
-      mid_ones_q <= 1'b0;
-      next_left_q <= '0;
     end else begin
       // fill
       if (req_fire) begin
@@ -258,32 +276,16 @@ module kl_dma_wr_port
 
       // planner
       avail_q <= burst_take ? avail_after_take : avail_fill;
-      burst_beats_q <= beats;
-      burst_fits_q <= fits;
-      next_low_q <= plan_addr_q[BeatBits-1:0] + BeatBits'(beats);
-      next_block_q <= beats == to_boundary;
-      low_plus_q <= plan_addr_q[BeatBits+:LowBlockBits] + 1'b1;
-      mid_plus_q <= mid + 1'b1;
-      top_plus_q <= top + 1'b1;
-      low_ones_q <= &plan_addr_q[BeatBits+:LowBlockBits];
-      mid_ones_q <= &mid;
-      next_left_q <= plan_left_q - count_t'(beats);
-      plan_fresh_q <= plan_load || burst_take;
+      if (plan_load || burst_take) begin
+        plan_addr_q <= next_addr;
+        offer_q <= next_offer;
+      end
       if (plan_load) begin
         plan_active_q <= 1'b1;
-        plan_addr_q <= plan_head.addr;
-        plan_left_q <= plan_head.beats;
         plan_job_q <= plan_head.job;
       end
-      if (burst_take) begin
-        plan_addr_q[BeatBits-1:0] <= next_low_q;
-        if (next_block_q) begin
-          plan_addr_q[BeatAddrBits-1:BeatBits] <= block_plus;
-        end
-        plan_left_q <= next_left_q;
-        if (burst_fits_q) begin
-          plan_active_q <= 1'b0;
-        end
+      if (burst_take && offer_q.fits) begin
+        plan_active_q <= 1'b0;
       end
     end
   end
@@ -325,16 +327,17 @@ module kl_dma_wr_port
   assert property (@(posedge clk) disable iff (!rst_n) burst_take |-> burst_valid)
   else $error("kl_dma_wr_port: burst taken before it was ready");
 
-  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |-> burst_beats_q != '0
-      && burst_beats_q <= burst_t'(MaxBurst))
-  else $error("kl_dma_wr_port: burst of %0d beats on offer", burst_beats_q);
+  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |-> offer_q.beats != '0
+      && offer_q.beats <= burst_t'(MaxBurst))
+  else $error("kl_dma_wr_port: burst of %0d beats on offer", offer_q.beats);
 
-  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |-> burst_beats_q == beats
-      && burst_fits_q == fits && next_left_q == plan_left_q - count_t'(beats))
-  else $error("kl_dma_wr_port: burst on offer is stale");
+  assert property (@(posedge clk) disable iff (!rst_n) plan_active_q |-> offer_q == plan_offer(
+      plan_addr_q, count_t'(offer_q.beats) + offer_q.next_left
+  ))
+  else $error("kl_dma_wr_port: burst on offer does not match the plan address");
 
-  assert property (@(posedge clk) disable iff (!rst_n) burst_valid && next_block_q |-> block_plus
-      == plan_addr_q[BeatAddrBits-1:BeatBits] + 1'b1)
+  assert property (@(posedge clk) disable iff (!rst_n) burst_valid && offer_q.next_block
+      |-> block_plus == block + 1'b1)
   else $error("kl_dma_wr_port: next block number is stale");
   /* verilator lint_on SYNCASYNCNET */
 `endif
