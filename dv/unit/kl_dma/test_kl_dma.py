@@ -640,6 +640,48 @@ async def block_carry_after_request(dut):
     bench.report()
 
 
+
+async def record_aw(dut, clock, handshakes):
+    while True:
+        await FallingEdge(dut.clk)
+        if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
+            handshakes.append((clock.now, int(dut.m_axi_awaddr.value), int(dut.m_axi_awlen.value) + 1))
+
+
+@cocotb.test(timeout_time=20_000 * CLK_NS, timeout_unit="ns")
+async def write_burst_spacing(dut):
+    """The bursts of one write leave on AW in consecutive cycles once their beats are buffered.
+
+    AXI4 allows a new AW in the cycle after a handshake, and a write port offers a burst as
+    soon as all of its beats are buffered. The client sends a beat every cycle and the memory
+    keeps AWREADY high, so the second burst of a request is accepted one cycle after the first.
+    Each request runs alone, so no outstanding limit or response credit holds a burst back.
+    """
+    rng = random.Random(seed() + 8)
+    bench = await setup(dut, rng)
+    handshakes = []
+    cocotb.start_soon(record_aw(dut, bench.clock, handshakes))
+    line = 16 * BEAT
+    cases = []
+    for index in range(4):
+        base = WRITE_BASE + 0x1000 * index
+        # 16 beats up to a line end and one beat after it, then one beat on each side of a line
+        cases.append((base, 17 * BEAT, [(base, 16), (base + line, 1)]))
+        cases.append((base + 0x800 - BEAT, 2 * BEAT, [(base + 0x800 - BEAT, 1), (base + 0x800, 1)]))
+    for addr, length, bursts in cases:
+        payload = bytes(rng.randrange(256) for _ in range(length))
+        handshakes.clear()
+        await bench.run_writes(1, [(addr, length, 1, payload, False)])
+        where = f"write of {length} bytes at {addr:#x}"
+        got = [(address, beats) for _, address, beats in handshakes]
+        bench.check(got == bursts, f"{where}: bursts {[(hex(a), n) for a, n in got]}")
+        if len(handshakes) == 2:
+            gap = handshakes[1][0] - handshakes[0][0]
+            bench.check(gap == 1, f"{where}: second AW {gap} cycles after the first")
+            dut._log.info("%s: second AW %d cycle(s) after the first", where, gap)
+    assert await bench.wait_idle(), "busy stayed high after the writes"
+    bench.report()
+
 def run(name, sim=None, testcase=None):
     kl_sim.run_cocotb(
         toplevel="kl_dma",
