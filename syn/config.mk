@@ -36,8 +36,10 @@ ifeq ($(DESIGN_NAME),kl_layer_front)
 export CORE_UTILIZATION = 30
 endif
 
-# kl_dma at 45 % ended with 3 router DRC violations and 0.7 ps short of hold at BC
+# kl_dma at 45 % ended with 3 router DRC violations and 0.7 ps short of hold at BC.
+# At 40 % the RTL without the write-port bubble left 3 violations at a slot RAM pin
+# whose driver was placed across the macro, so we give the placer more room.
 ifeq ($(DESIGN_NAME),kl_dma)
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = 35
 export HOLD_SLACK_MARGIN = 5
 endif
