@@ -35,6 +35,7 @@ rtl/kl_layer_out.sv
 rtl/kl_layer.sv
 rtl/kl_decoder.sv
 rtl/kl_dma_fifo.sv
+rtl/kl_dma_pick.sv
 rtl/kl_dma_rd.sv
 rtl/kl_dma_wr_port.sv
 rtl/kl_dma_wr.sv
