@@ -523,10 +523,10 @@ kl_dma cuts every client request into bursts as the interface specification
 describes. Each write port forms the burst it offers a cycle ahead, from its
 registered plan (beat count, whether the buffered data covers the burst, next
 address and bytes left), so the arbiter's take only selects registered values.
-Loading a new request or having a burst taken leaves the port idle for one
-cycle before it offers the next burst. A run of one-beat writes from one
-client therefore issues a burst at most every second cycle, which is far more
-than the four writes in flight allow at a 200-cycle write response.
+The plan that follows a take or a new request is formed every cycle, and the
+take only enables its registers, so the port offers its next burst in the
+cycle after a take. The two bursts of a 272-byte write leave on AW in
+consecutive cycles (kl_dma ``write_burst_spacing``).
 
 At each burst only the low 8 bits of the address's block number are counted.
 The high part plus one is kept in registers, added as two halves, so no long

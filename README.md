@@ -158,8 +158,5 @@ figures.
   each (`python3 dv/mutants/equiv.py MNN`). M15's proof compares the rate
   matcher's fetched status only while its valid is high, which is how the soft
   buffer reads it.
-- A write port of the AXI4 manager offers its next burst one cycle after each
-  burst it issues, to keep the burst selection off the arbiter path. Long
-  writes and runs of one-beat writes measured the same as before.
 - Verilator 5.052 computes `128'(word >> n)` wrongly when `word` is a packed
   two-dimensional array. kl_ratematch_rx uses a flat vector to avoid it.
