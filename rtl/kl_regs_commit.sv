@@ -118,6 +118,8 @@ module kl_regs_commit
   kl_sym_t closing_q;
 
   kl_entry_t entry;
+  kl_entry_t entry_q;
+  logic rsp_valid_q;
   logic first_rsp;
   logic key_less;
   logic key_equal;
@@ -165,8 +167,8 @@ module kl_regs_commit
   // buffer length L = 6 (N - P - S)
   assign sent_syms = n_syms_q - punct_shorten_q;
 
-  // entry walk
-  assign entry = rd_rsp_entry;
+  // entry walk, one cycle behind the RAM so its read path ends in a register
+  assign entry = entry_q;
   assign first_rsp = rsp_count_q == '0;
   assign last_rsp = rsp_count_q == entries_q - (ENTRY_BITS + 1)'(1);
   assign key_less = {entry.row, entry.col} < {prev_row_q, prev_col_q};
@@ -236,8 +238,10 @@ module kl_regs_commit
       req_count_q <= '0;
       rsp_count_q <= '0;
       step_q <= '0;
+      rsp_valid_q <= 1'b0;
       done <= 1'b0;
     end else begin
+      rsp_valid_q <= rd_rsp_valid;
       done <= 1'b0;
       unique case (state_q)
         ST_IDLE: begin
@@ -259,7 +263,7 @@ module kl_regs_commit
           if (rd_req_valid && rd_req_ready) begin
             req_count_q <= req_count_q + 1'b1;
           end
-          if (rd_rsp_valid) begin
+          if (rsp_valid_q) begin
             rsp_count_q <= rsp_count_q + 1'b1;
             if (last_rsp) begin
               state_q <= ST_CLOSE;
@@ -291,6 +295,10 @@ module kl_regs_commit
 
   // datapath
   always_ff @(posedge clk) begin
+    if (rd_rsp_valid) begin
+      entry_q <= rd_rsp_entry;
+    end
+
     if (state_q == ST_IDLE && start) begin
       z_q <= z;
       nb_q <= nb;
@@ -326,7 +334,7 @@ module kl_regs_commit
       rate_bad_q <= (BlockBits + 4)'(punct_shorten_q) >= k_syms_q;
     end
 
-    if (state_q == ST_WALK && rd_rsp_valid) begin
+    if (state_q == ST_WALK && rsp_valid_q) begin
       prev_row_q <= entry.row;
       prev_col_q <= entry.col;
       if (row_out || col_out || (!first_rsp && key_less)) begin
