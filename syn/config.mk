@@ -49,3 +49,8 @@ endif
 ifeq ($(DESIGN_NAME),kl_ratematch)
 export MACRO_PLACE_HALO = 5 5
 endif
+
+# Input ports of kl_vnu_dec feed 7,900 registers through at most a mux, past the flow's hold repair budget
+ifeq ($(DESIGN_NAME),kl_vnu_dec)
+export POST_CTS_TCL = $(SYN_DIR)hold_budget.tcl
+endif
