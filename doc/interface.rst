@@ -338,8 +338,12 @@ Abort racing a completion                             If the record's write has 
                                                       effect. Exactly one record is written either way
 Abort with a tag that matches no job                  No effect. Descriptors read later are not affected
 Flush of a ring                                       Every descriptor from RING_TAIL to RING_HEAD at the
-                                                      time of the write completes FLUSHED. A descriptor
-                                                      whose read was already issued runs normally
+                                                      time of the write completes FLUSHED, except one
+                                                      whose read had been passed to the AXI manager
+                                                      before the cycle of the write, which runs normally.
+                                                      A register write acts in the cycle after its AW and
+                                                      W have both been accepted, or later while an
+                                                      earlier register access is still being answered
 RING_HEAD write during a descriptor fetch             The new value counts from the second cycle
                                                       after the write. No descriptor is read twice
                                                       or skipped

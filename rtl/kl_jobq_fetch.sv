@@ -93,6 +93,11 @@ module kl_jobq_fetch
   logic [JOBS-1:0] job_drop_q;
   logic [JOBS-1:0] job_notail_q;
   logic [JOBS-1:0] job_reading_q;
+  logic [JOBS-1:0] job_catch_q;
+  logic issued_q;
+  kl_job_t issued_job_q;
+  logic flush_pick;
+  logic flush_beat;
 
   // issue order
   logic [JOBS-1:0][JOB_BITS-1:0] order_q;
@@ -235,10 +240,32 @@ module kl_jobq_fetch
 
   assign beat_job = order_q[order_head_q];
 
+  // reads a flush still catches
+  // FLUSH arrives the cycle after its register write, so a read taken in the write cycle is
+  // still caught through issued_q. Only reads taken before the write run normally.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q <= 1'b0;
+    end else begin
+      issued_q <= rd_req_valid && rd_req_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_req_valid && rd_req_ready) begin
+      issued_job_q <= rd_req.job;
+    end
+  end
+
+  assign flush_pick = flush_fetch[pick_ring] || (flush_valid && flush_mask[pick_ring]);
+  assign flush_beat = job_flush_q[beat_job] ||
+      (flush_valid && job_catch_q[beat_job] && flush_mask[job_ring_q[beat_job]]);
+
   // per-job state, the drop and no-tail marks cover every read still out for the ring
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_reading_q <= '0;
+      job_catch_q <= '0;
       job_drop_q <= '0;
       job_notail_q <= '0;
       job_flush_q <= '0;
@@ -246,12 +273,19 @@ module kl_jobq_fetch
       for (int unsigned job = 0; job < JOBS; job++) begin
         if (pick_valid && pick_job == JOB_BITS'(job)) begin
           job_reading_q[job] <= 1'b1;
-          job_flush_q[job] <= flush_fetch[pick_ring];
+          job_catch_q[job] <= 1'b1;
+          job_flush_q[job] <= flush_pick;
           job_drop_q[job] <= pause && arrive_ring_q == pick_ring;
           job_notail_q[job] <= ring_reset[pick_ring];
         end else begin
           if (rd_data_valid && beat_last && beat_job == JOB_BITS'(job)) begin
             job_reading_q[job] <= 1'b0;
+          end
+          if (issued_q && issued_job_q == JOB_BITS'(job)) begin
+            job_catch_q[job] <= 1'b0;
+          end
+          if (flush_valid && job_catch_q[job] && flush_mask[job_ring_q[job]]) begin
+            job_flush_q[job] <= 1'b1;
           end
           if (pause && job_reading_q[job] && job_ring_q[job] == arrive_ring_q) begin
             job_drop_q[job] <= 1'b1;
@@ -318,7 +352,7 @@ module kl_jobq_fetch
       if (beat_err || !second_beat_q) begin
         arrive_status_q   <= KL_ST_DESC_ERR;
         arrive_desc_q.tag <= '0;
-      end else if (job_flush_q[beat_job]) begin
+      end else if (flush_beat) begin
         arrive_status_q <= KL_ST_FLUSHED;
       end else if (desc_bad) begin
         arrive_status_q <= KL_ST_BAD_DESC;
@@ -428,6 +462,9 @@ module kl_jobq_fetch
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> job_free[pick_job] &&
       !job_reading_q[pick_job])
   else $error("kl_jobq_fetch: allocated a job that is in use");
+
+  assert property (@(posedge clk) disable iff (!rst_n) issued_q |-> job_catch_q[issued_job_q])
+  else $error("kl_jobq_fetch: read taken last cycle is no longer open to a flush");
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -116,8 +116,6 @@ async def flush_behind_head(dut):
 
 
 @pytest.mark.unit
-@pytest.mark.known_issue("descriptors whose reads leave the job queue three to five cycles after the FLUSH write "
-                         "run normally instead of completing FLUSHED")
 def test_kl_jobq_flush_behind_head():
     kl_sim.run_cocotb(
         toplevel="tb_kl_jobq",
