@@ -353,5 +353,8 @@ SLOT_INVALIDATE while a job holds the slot            Applied when the job relea
 INVALIDATE of a code that jobs use                    New descriptors get BAD_CODE at once, running jobs
                                                       finish, BUSY until the last one completes
 COMMIT while valid or while a commit runs             Refused with REASON 10, the code is unchanged
-Completion ring full or disabled                      Completions wait, nothing is dropped
+Completion ring full or disabled                      Completions wait, nothing is dropped. A record
+                                                      started in the cycle of the write that clears
+                                                      CPL_CTRL.ENABLE is still written, and no record
+                                                      is started from the next cycle on
 ====================================================  ===================================================

@@ -84,10 +84,11 @@ module kl_jobq_cpl
   assign index_mask = IndexBits'((1 << cpl_size) - 1);
   assign issue_next = (issue_q + 1'b1) & index_mask;
   assign ring_full  = issue_next == (cpl_tail & index_mask);
-  assign take_ready = room_q && writes_q < WriteBits'(MaxWrites) && !addr_valid_q;
+  assign take_ready = room_q && cpl_enable && writes_q < WriteBits'(MaxWrites) && !addr_valid_q;
 
   // The room check is registered to keep the ring registers off the take path. It lags the
   // issue index by a cycle, but a take always sets addr_valid_q, which covers that cycle.
+  // ENABLE also gates the take directly, so no record is taken in the cycle after it clears.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room_q <= 1'b0;
@@ -235,6 +236,9 @@ module kl_jobq_cpl
 
   assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> take_ready)
   else $error("kl_jobq_cpl: record taken while the ring cannot take it");
+
+  assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> cpl_enable)
+  else $error("kl_jobq_cpl: record taken while the completion ring is disabled");
 
   assert property (@(posedge clk) disable iff (!rst_n) wr_rsp_valid |-> writes_q != '0)
   else $error("kl_jobq_cpl: write response with no write out");
