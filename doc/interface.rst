@@ -339,8 +339,12 @@ Abort racing a completion                             If the record's write has 
                                                       effect. Exactly one record is written either way
 Abort with a tag that matches no job                  No effect. Descriptors read later are not affected
 Flush of a ring                                       Every descriptor from RING_TAIL to RING_HEAD at the
-                                                      time of the write completes FLUSHED. A descriptor
-                                                      whose read was already issued runs normally
+                                                      time of the write completes FLUSHED, except one
+                                                      whose read had been passed to the AXI manager
+                                                      before the cycle of the write, which runs normally.
+                                                      A register write acts in the cycle after its AW and
+                                                      W have both been accepted, or later while an
+                                                      earlier register access is still being answered
 RING_HEAD write during a descriptor fetch             The new value counts from the second cycle
                                                       after the write. No descriptor is read twice
                                                       or skipped
@@ -350,5 +354,8 @@ SLOT_INVALIDATE while a job holds the slot            Applied when the job relea
 INVALIDATE of a code that jobs use                    New descriptors get BAD_CODE at once, running jobs
                                                       finish, BUSY until the last one completes
 COMMIT while valid or while a commit runs             Refused with REASON 10, the code is unchanged
-Completion ring full or disabled                      Completions wait, nothing is dropped
+Completion ring full or disabled                      Completions wait, nothing is dropped. A record
+                                                      started in the cycle of the write that clears
+                                                      CPL_CTRL.ENABLE is still written, and no record
+                                                      is started from the next cycle on
 ====================================================  ===================================================
