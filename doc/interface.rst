@@ -338,6 +338,8 @@ Abort of a job that is unloading or encoding          No effect, the job complet
 Abort racing a completion                             If the record's write has started, the abort has no
                                                       effect. Exactly one record is written either way
 Abort with a tag that matches no job                  No effect. Descriptors read later are not affected
+Abort with a tag that several jobs carry              Every job in the block with that tag is aborted,
+                                                      each as the rows above give for its state
 Flush of a ring                                       Every descriptor from RING_TAIL to RING_HEAD at the
                                                       time of the write completes FLUSHED, except one
                                                       whose read had been passed to the AXI manager
