@@ -85,6 +85,7 @@ module kl_regs_commit
   logic [BlockBits-1:0] info6;
   logic [BlockBits-1:0] nb5;
   logic dims_bad;
+  logic dims_bad_q;
 
   logic [NbBits-1:0] info_cols_q;
   logic [SYM_IDX_BITS:0] n_syms_q;
@@ -310,6 +311,7 @@ module kl_regs_commit
 
     if (state_q == ST_SIZES) begin
       info_cols_q <= info_cols;
+      dims_bad_q <= dims_bad;
       entries_q <= {nb_q, 1'b0};
       n_syms_q <= {n_blocks[SYM_IDX_BITS-4:0], 4'b0};
       k_syms_q <= {k_blocks, 4'b0};
@@ -414,7 +416,7 @@ module kl_regs_commit
 
   // first failing reason in table order
   always_comb begin
-    if (dims_bad) reason = ReasonDimensions;
+    if (dims_bad_q) reason = ReasonDimensions;
     else if (fail_order_q) reason = ReasonOrder;
     else if (fail_same_q) reason = ReasonSameRow;
     else if (fail_column_q) reason = ReasonColumnWeight;
