@@ -1,4 +1,5 @@
 # Testbench of kl_cnp: reservations, fixed output times and bit-exact messages against klmodel.ems
+import itertools
 import os
 import random
 from pathlib import Path
@@ -154,6 +155,17 @@ class Bench:
         dut.in_ctl.value = 0
         dut.in_pair.value = 0
         dut.in_offset.value = 0
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    async def restart(self):
+        """Reset again with the clock running."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rsv_valid.value = 0
+        dut.in_ctl.value = 0
+        dut.rst_n.value = 0
         for _ in range(3):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -365,6 +377,26 @@ async def sparse_rows(dut):
     assert accepts == offers
 
 
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def first_use_of_each_store(dut):
+    """After reset each row store counts its age from zero until its first row. The second
+    row is reserved at every cycle around the forward unit's start age, so that its store
+    is taken just as the idle count passes that age, with the first row a few cycles
+    after reset."""
+    rng = random.Random(seed() + 8)
+    forward_age = 2 * MSG_LEN - 3 + LEAD
+    clock_started = False
+    for first, gap in itertools.product((0, 4, 8), range(forward_age - 10, forward_age + 6)):
+        bench = Bench(dut, rng)
+        if clock_started:
+            await bench.restart()
+        else:
+            await bench.reset()
+            clock_started = True
+        rows = rows_of(rng, 0, [3, 3, 3])
+        await bench.run(rows, [first, gap, gap])
+
+
 MAIN_TESTS = [
     "back_to_back",
     "weight4_every_64",
@@ -411,3 +443,9 @@ def test_kl_cnp_lead33():
 @pytest.mark.unit
 def test_kl_cnp_weight12_every_192():
     run("weight12_192", testcase="weight12_every_192")
+
+
+@pytest.mark.unit
+@pytest.mark.known_issue("a row store idle since reset raises the forward start flag when its count passes the start age")
+def test_kl_cnp_first_use():
+    run("first_use", testcase="first_use_of_each_store")
