@@ -192,7 +192,9 @@ module kl_cnp_rsv
 
     // A store taken by an accept restarts at an age below every start, and its old
     // row is past them, so the hits can ignore the accept. The age saturates, so that
-    // a store left idle never reaches a start again.
+    // a store left idle never reaches a start again, and it resets saturated, because
+    // a store that counted up from reset would raise the forward flag of its first row
+    // when taken one cycle before the forward start age.
     for (int store = 0; store < STORE_SLOTS; store++) begin
       fwd_hit_d[store]   = age_after(age_q[store]) == FwdGoAge;
       bwd_hit_d[store]   = age_after(age_q[store]) == BwdGoAge[store_dc_q[store]];
@@ -224,7 +226,7 @@ module kl_cnp_rsv
       store_valid_q <= '0;
       out_taken_q   <= '0;
       store_dc_q    <= '0;
-      age_q         <= '0;
+      age_q         <= '1;
       alloc_ptr_q   <= '0;
       fwd_hit_q     <= '0;
       bwd_hit_q     <= '0;

@@ -446,6 +446,5 @@ def test_kl_cnp_weight12_every_192():
 
 
 @pytest.mark.unit
-@pytest.mark.known_issue("a row store idle since reset raises the forward start flag when its count passes the start age")
 def test_kl_cnp_first_use():
     run("first_use", testcase="first_use_of_each_store")
