@@ -10,9 +10,11 @@ import kl_sim
 from test_kl_cnp import (  # noqa: F401
     back_to_back,
     duplicates_and_short_lists,
+    first_use_of_each_store,
     random_mix,
     sparse_rows,
     weight4_every_64,
+    weight12_every_192,
     weight12_then_weight3,
     zero_costs,
 )
@@ -20,7 +22,12 @@ from test_kl_cnp import (  # noqa: F401
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
 BUILD = Path(os.environ.get("KL_BUILD", REPO / "build")) / "dv" / "kl_cnp_props"
-SOURCES = ["rtl/kl_cnp.f", "formal/kl_cnp_sched_props.sv", "formal/kl_cnp_sched_lemmas.sv"]
+SOURCES = [
+    "rtl/kl_cnp.f",
+    "formal/kl_cnp_sched_props.sv",
+    "formal/kl_cnp_sched_lemmas.sv",
+    "formal/kl_cnp_sched_store.sv",
+]
 
 
 @pytest.mark.unit
