@@ -379,10 +379,9 @@ async def sparse_rows(dut):
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def first_use_of_each_store(dut):
-    """After reset each row store counts its age from zero until its first row. The second
-    row is reserved at every cycle around the forward unit's start age, so that its store
-    is taken just as the idle count passes that age, with the first row a few cycles
-    after reset."""
+    """The second row is reserved at every cycle around the forward unit's start age,
+    counted from reset, and the first row a few cycles after reset. Its store is then
+    taken for the first time just as an age counted up from reset would pass the start."""
     rng = random.Random(seed() + 8)
     forward_age = 2 * MSG_LEN - 3 + LEAD
     clock_started = False
