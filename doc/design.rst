@@ -474,9 +474,15 @@ leaves before the next row's first forward result can overwrite that register.
 Every row of weight dc therefore uses the input, each ECN unit and the output
 port for at most 16 dc cycles, and rows of one weight can enter every 16 dc
 cycles. A weight-12 row keeps each ECN unit busy for 10 operations of 19
-cycles (190) against 192 input cycles. A row holds its store until its last
-output has left (432 cycles at weight 12), so three stores cover rows 192
-cycles apart.
+cycles (190) against 192 input cycles. A store is handed to a new row once
+the old row's age has passed its life (432 cycles at weight 12) and its output
+sequencer has taken it up. The age counts from the reservation, so the accept
+can come up to the lead minus one cycle before the old row's last output beat,
+while the new row's first write to the store comes a full lead later. Three
+stores therefore cover rows 16 dc cycles apart at every weight, including
+weight-3 rows at a lead of 33 cycles. The read and write times of each weight
+are tabulated in the proofs' documentation (formal/README.rst, Row store
+lifetime).
 
 The scheduler reserves the CNP for a pass one fixed lead time before the
 pass's first input beat. The reservation table (kl_cnp_rsv) accepts the
@@ -484,7 +490,7 @@ reservation only when a row store is free and its three ECN units and its
 output port will be free at the times the new row needs them under this
 schedule. A row that follows a row of a different weight is therefore delayed
 at issue rather than inside the CNP, and every output keeps its fixed time and
-so its RAM time slot. The table counts each store's age from its accept. When
+so its RAM time slot. The table counts each store's age from its accept. A store that has never held a row sits at the saturated age, so it raises no start flag when first taken. When
 the age reaches a unit's start time for that weight, the unit's sequencer in
 kl_cnp_sched takes up the row and drives the unit's commands to all 16 lanes.
 

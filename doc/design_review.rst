@@ -192,24 +192,21 @@ new fetch (still one every 279 cycles on n384_r13).
        (53 cycles a pass on average instead of 48). Weights 4 to 12 have room
        (177 cycles against 192 at weight 4).
      - Medium
-     - Open in the plan. We propose to free a store when its row's last
-       output starts, at age 33 + ``kl_cnp_out_start(dc, 0)`` from the
-       reservation. By then every sequencer has taken up the row, and its RAM
-       words were last read (by merge 1, 47 cycles after the first input beat
-       at weight 3 and 373 at weight 12) at least 37 cycles earlier at every
-       weight. Three stores then cover rows 16 dc apart at every weight (129
-       cycles against 144 at weight 3). Freeing at the row's life counted from
-       the reservation, 33 cycles before the last beat, can let a new row take
-       the store 17 cycles before the old row's last output starts (weights 3,
-       4 and 4 back to back, if the table picks the freed store while another
-       is free), which is safe only if the output sequencer no longer reads
-       the store's age by then. Holding the store to the last beat would slow
-       every weight-3 code.
+     - The plan now states what the RTL does. A store is handed on once the
+       old row's age, counted from the reservation, has passed its life and
+       its output sequencer has taken it up, so the accept can come up to the
+       lead minus one cycle before the old row's last output beat. The new
+       row's first write follows a full lead later, after every read of the
+       old row (71 cycles apart at the closest, merge RAM at weight 10). The
+       store ages now reset saturated, so a store idle since reset raises no
+       start flag when first taken.
      - kl_cnp ``test_kl_cnp_lead33`` (``back_to_back``: weight-3 rows every 48
        cycles at a lead of 33, every output equal to the model), and
        ``test_kl_cnp_store_reuse`` (weights 3, 4 and 4, the third row taken
        17 cycles before the first row's last output starts, every output on
-       time and equal to the model)
+       time and equal to the model), ``test_kl_cnp_first_use``, and the
+       induction proofs ``kl_cnp_sched_store`` and
+       ``kl_cnp_sched_store_lead33`` (rows of weight 3 to 12 in any order)
    * - DR-20
      - A frame that converges in its first or third iteration is aborted at
        every third cycle from 51 cycles before its answer to just after it,
