@@ -214,7 +214,16 @@ def layout_inputs(unit_dir, unit):
         recorded = json.loads(read_text(path))
     except json.JSONDecodeError as error:
         raise ReportError(f"{path}: {error}") from error
-    changed = [name for name, digest in recorded.items() if fingerprint([name], unit).get(name) != digest]
+    # A layout hook counts only where the unit's settings name it.
+    settings = " ".join(
+        settings_text(read_text(Path(name)), unit) for name in recorded if name.endswith(".mk")
+    )
+    relevant = {
+        name: digest
+        for name, digest in recorded.items()
+        if not name.endswith(".tcl") or Path(name).name in settings
+    }
+    changed = [name for name, digest in relevant.items() if fingerprint([name], unit).get(name) != digest]
     if changed:
         raise ReportError(f"laid out from other inputs than the tree's: {' '.join(changed)}")
 
