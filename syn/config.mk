@@ -31,13 +31,25 @@ export PLACE_DENSITY ?= 0.60
 
 # Per-unit settings, each with its reason
 
-# Pins of kl_layer_front (9,698) need a larger die edge than 45 % gives
+# kl_layer_front has 9,698 pins, too many for the die edge at 45 %, and its port-to-register paths need a larger hold budget
 ifeq ($(DESIGN_NAME),kl_layer_front)
 export CORE_UTILIZATION = 30
+export POST_CTS_TCL = $(SYN_DIR)hold_budget.tcl
 endif
 
 # kl_dma at 45 % ended with 3 router DRC violations and 0.7 ps short of hold at BC
 ifeq ($(DESIGN_NAME),kl_dma)
 export CORE_UTILIZATION = 40
 export HOLD_SLACK_MARGIN = 5
+endif
+
+# kl_layer_back has 18,363 pins, which need a die edge of about 880 um, and the same hold budget as the front end
+ifeq ($(DESIGN_NAME),kl_layer_back)
+export CORE_UTILIZATION = 19
+export POST_CTS_TCL = $(SYN_DIR)hold_budget.tcl
+endif
+
+# Ports of kl_layer_mem feed its banks and registers directly, so it gets the same hold budget as the front end
+ifeq ($(DESIGN_NAME),kl_layer_mem)
+export POST_CTS_TCL = $(SYN_DIR)hold_budget.tcl
 endif
