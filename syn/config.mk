@@ -49,7 +49,8 @@ export CORE_UTILIZATION = 19
 export POST_CTS_TCL = $(SYN_DIR)hold_budget.tcl
 endif
 
-# Ports of kl_layer_mem feed its banks and registers directly, so it gets the same hold budget as the front end
+# kl_layer_mem's ports feed its banks directly, and without a skew limit its 288 macros are clocked 330 ps before its registers
 ifeq ($(DESIGN_NAME),kl_layer_mem)
 export POST_CTS_TCL = $(SYN_DIR)hold_budget.tcl
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 40
 endif
