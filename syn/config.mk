@@ -31,9 +31,10 @@ export PLACE_DENSITY ?= 0.60
 
 # Per-unit settings, each with its reason
 
-# Pins of kl_layer_front (9,698) need a larger die edge than 45 % gives
+# kl_layer_front has 9,698 pins, too many for the die edge at 45 %, and its port-to-register paths need a larger hold budget
 ifeq ($(DESIGN_NAME),kl_layer_front)
 export CORE_UTILIZATION = 30
+export POST_CTS_TCL = $(SYN_DIR)hold_budget.tcl
 endif
 
 # kl_dma at 45 % ended with 3 router DRC violations and 0.7 ps short of hold at BC.
@@ -53,4 +54,16 @@ endif
 # Input ports of kl_vnu_dec feed 7,900 registers through at most a mux, past the flow's hold repair budget
 ifeq ($(DESIGN_NAME),kl_vnu_dec)
 export POST_CTS_TCL = $(SYN_DIR)hold_budget.tcl
+endif
+
+# kl_layer_back has 18,363 pins, which need a die edge of about 880 um, and the same hold budget as the front end
+ifeq ($(DESIGN_NAME),kl_layer_back)
+export CORE_UTILIZATION = 19
+export POST_CTS_TCL = $(SYN_DIR)hold_budget.tcl
+endif
+
+# kl_layer_mem's ports feed its banks directly, and without a skew limit its 288 macros are clocked 330 ps before its registers
+ifeq ($(DESIGN_NAME),kl_layer_mem)
+export POST_CTS_TCL = $(SYN_DIR)hold_budget.tcl
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 40
 endif
