@@ -106,9 +106,9 @@ synth:
 	mkdir -p $(SYN_OUT)
 	$(SYNTH_CMD) 2>&1 | tee $(SYN_OUT)/synth.log
 
-# One unit alone, such as make synth-ecn: rtl/kl_ecn.f if there is one, the decoder's list for
+# One unit alone, such as make synth-ecn: rtl/kl_ecn.f if there is one, the layer list for
 # the layer units, else kl_pkg and rtl/kl_ecn.sv
-unit_list = $(firstword $(wildcard rtl/kl_$(1).f) $(if $(filter layer_%,$(1)),rtl/kl_decoder.f))
+unit_list = $(firstword $(wildcard rtl/kl_$(1).f) $(if $(filter layer_%,$(1)),rtl/kl_layer.f))
 unit_sources = $(if $(call unit_list,$(1)),$(call unit_list,$(1)),rtl/kl_pkg.sv rtl/kl_$(1).sv)
 
 synth-%: SYN_TOP = kl_$*
