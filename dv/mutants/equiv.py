@@ -72,7 +72,7 @@ timeout {timeout}
 UNMATCHED = {
     "M08": {"nets": ["walk_q", "walk_done", "state_q"], "order": ("pdr", "sat")},
     "M12": {
-        "nets": ["syn_iter_q", "g_end*exhausted", "state_q"],
+        "nets": ["syn_iter_q", "g_end*exhausted", "finish_status", "state_q"],
         "merge": ["land_pad", "row_base_pad", "row_weight_pad", "processed_pad", "table_q"],
     },
     "M15": {
