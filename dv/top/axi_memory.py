@@ -141,6 +141,8 @@ class _DelayedWrite(AxiRamWrite):
                 w = await self.w_channel.recv()
                 address = word + beat * BEAT
                 strobe = int(w.wstrb)
+                for hook in self.owner.write_hooks:
+                    hook(int(aw.awid), address, strobe)
                 if strobe and _overlaps(address, BEAT, self.owner.write_errors):
                     failed = True
                     continue
@@ -185,6 +187,8 @@ class KlMemory(Memory):
         self.write_errors = []
         self.slow_regions = []
         self.errors = []
+        # called with (awid, beat address, wstrb) for every write beat
+        self.write_hooks = []
         bus = AxiBus.from_prefix(dut, prefix)
         self.read_if = _LatencyRead(self, bus.read, clock, reset, self.mem)
         self.write_if = _DelayedWrite(self, bus.write, clock, reset, self.mem)
