@@ -1,0 +1,950 @@
+"""Release tests of klatovy_ldpc: races at the ports and randomized mixed traffic."""
+
+import logging
+from collections import Counter, deque
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ClockCycles, RisingEdge
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster
+
+from axi_checker import _bit
+from axi_memory import KlMemory
+from env import GUARD_BYTES, CoverJobModel, KlEnv
+from klmodel import code as codes
+from klmodel import job, ratematch
+from klmodel.job import Completion, Descriptor, JobResult, Submission
+from sequences import AbortSeq, ReadSeq
+from stimulus import frame, llr_bytes, noise_free_llrs, random_info, sent_bits
+from top_tests import CLEAN_EBN0, TIMEOUT_US, KlBaseTest
+
+CODE_NAMES = ("n192_r12", "n288_r23", "n384_r13", "n384_r56")
+UNUSED_CODE = 9
+ID_DESC = 0
+ID_LLR = 1
+ID_CPL = 0
+ID_DECODED = 1
+ID_ENCODED = 2
+
+
+class LiteWatch:
+    """Port cycle of every register write and every change of irq."""
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self.writes = []
+        self.irq_changes = [(0, 0)]
+        self._addresses = deque()
+        self._data = deque()
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        edge = RisingEdge(dut.clk)
+        while True:
+            await edge
+            now = self.env.cycles.now
+            if _bit(dut.s_axil_awvalid) and _bit(dut.s_axil_awready):
+                self._addresses.append((now, int(dut.s_axil_awaddr.value)))
+            if _bit(dut.s_axil_wvalid) and _bit(dut.s_axil_wready):
+                self._data.append((now, int(dut.s_axil_wdata.value)))
+            while self._addresses and self._data:
+                (address_cycle, address), (data_cycle, data) = self._addresses.popleft(), self._data.popleft()
+                self.writes.append((max(address_cycle, data_cycle), address, data))
+            level = _bit(dut.irq) or 0
+            if level != self.irq_changes[-1][1]:
+                self.irq_changes.append((now, level))
+
+    def irq_high_between(self, first, last):
+        level = 0
+        for cycle, value in self.irq_changes:
+            if cycle > last:
+                break
+            if cycle >= first and value:
+                return True
+            level = value
+        return bool(level)
+
+    def irq_rise_after(self, cycle):
+        return next((when for when, value in self.irq_changes if when > cycle and value), None)
+
+
+class FreeMemoryEnv(KlEnv):
+    """The environment with a memory that keeps running through a reset of the block."""
+
+    def connect_phase(self):
+        dut = self.dut
+        self.memory = KlMemory(dut, dut.clk, None, self.cycles)
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk)
+        for port in ("s_axil", "m_axi"):
+            logging.getLogger(f"cocotb.{dut._name}.{port}").setLevel(logging.WARNING)
+        self.scoreboard.memory = self.memory
+        self.scoreboard.cover = self.cover
+        self.model = CoverJobModel(self.memory)
+
+
+class ReleaseTest(KlBaseTest):
+    """Base of the release tests: port watch, write bounds and the closing idle check."""
+
+    env_class = KlEnv
+
+    def build_phase(self):
+        self.env = self.env_class("env", self)
+        self.failure = None
+        self.next_tag = 1
+        self.code_index = {}
+        self.irq_seen = 0
+        self.output_ranges = {ID_DECODED: [], ID_ENCODED: []}
+        self.aw_log = []
+        self.ar_log = []
+        self.bound_errors = []
+        self.lite_latency = 2
+
+    async def configure(self, rings=range(4)):
+        env = self.env
+        if not hasattr(self, "watch"):
+            self.watch = LiteWatch(env)
+            checker = env.checker.checker
+            checker.aw_hooks.append(lambda awid, address, beats, cycle: self.aw_log.append((awid, address, cycle)))
+            checker.ar_hooks.append(lambda arid, address, beats, cycle: self.ar_log.append((arid, address, beats, cycle)))
+            env.memory.write_hooks.append(self.check_write_bounds)
+        await super().configure(rings)
+        await self.measure_lite_latency()
+
+    def check_phase(self):
+        super().check_phase()
+        assert not self.bound_errors, f"{len(self.bound_errors)} writes outside every buffer, first: {self.bound_errors[0]}"
+
+    # writes outside the buffers
+    def check_write_bounds(self, awid, address, strobe):
+        software = self.env.software
+        for lane in range(16):
+            if not strobe >> lane & 1:
+                continue
+            byte = address + lane
+            if awid == ID_CPL:
+                inside = software.cpl_base <= byte < software.cpl_base + (job.CPL_BYTES << software.cpl_size_log2)
+            else:
+                inside = any(low <= byte < high for low, high in self.output_ranges.get(awid, ()))
+            if not inside:
+                message = f"cycle {self.env.cycles.now}: write ID {awid} to {byte:#x} is outside every buffer"
+                if len(self.bound_errors) < 20:
+                    self.logger.error(message)
+                self.bound_errors.append(message)
+                return
+
+    def decode_descriptor(self, name, llr_data, **fields):
+        desc, canary = super().decode_descriptor(name, llr_data, **fields)
+        self.output_ranges[ID_DECODED].append((desc.out_addr, desc.out_addr + len(canary) - GUARD_BYTES))
+        return desc, canary
+
+    def encode_descriptor(self, name, info, rv, e_bits):
+        desc, canary = super().encode_descriptor(name, info, rv, e_bits)
+        self.output_ranges[ID_ENCODED].append((desc.out_addr, desc.out_addr + len(canary) - GUARD_BYTES))
+        return desc, canary
+
+    def clean_decode(self, name="n192_r12", rv=0, **fields):
+        code = codes.load(name)
+        _, word, _ = frame(code, rv, code.buf_len, CLEAN_EBN0, self.rng)
+        data = llr_bytes(noise_free_llrs(sent_bits(code, rv, code.buf_len, word)), self.rng)
+        return self.decode_descriptor(code, data, rv=rv, **fields)
+
+    def bad_code_descriptor(self, tag=None):
+        desc, canary = self.clean_decode(slot=0)
+        desc.code = UNUSED_CODE
+        if tag is not None:
+            desc.tag = tag
+        return desc, canary
+
+    # writes that land at a chosen cycle
+    async def measure_lite_latency(self):
+        start = self.env.cycles.now
+        count = len(self.watch.writes)
+        await self.env.axil.write(0x0FC, bytes(4))
+        self.lite_latency = next(cycle for cycle, address, _ in self.watch.writes[count:] if address == 0x0FC) - start
+
+    async def write_at(self, cycle, address, data):
+        """Starts a register write so that it reaches the port near a cycle, and returns its port cycle."""
+        await self.env.cycles.wait_until(cycle - self.lite_latency)
+        count = len(self.watch.writes)
+        self.env.monitor.register_write(address, data, 0xF)
+        await self.env.axil.write(address, data.to_bytes(4, "little"))
+        return next(when for when, written, _ in self.watch.writes[count:] if written == address)
+
+    def first_aw(self, awid, after):
+        return next((cycle for burst_id, _, cycle in self.aw_log if burst_id == awid and cycle > after), None)
+
+    async def post_and_wait_read(self, ring, items, expect=False):
+        """Posts descriptors and waits until the block issues the read of the first one."""
+        state = self.env.software.rings[ring]
+        entry = state.base + job.DESC_BYTES * state.head
+        count = len(self.ar_log)
+        jobs = await self.post(ring, items, expect=expect)
+        while True:
+            for arid, address, beats, cycle in self.ar_log[count:]:
+                if arid == ID_DESC and address <= entry < address + 16 * beats:
+                    return jobs, cycle
+            await RisingEdge(self.env.dut.clk)
+
+    async def completions(self, count):
+        await self.wait_for_completions(count=len(self.env.scoreboard.records) + count)
+
+    # closing check
+    async def idle_check(self, ring=0, slot=31):
+        env = self.env
+        await self.wait_for_completions()
+        await ClockCycles(env.dut.clk, 200)
+        await self.drain()
+        status = await self.read(job.STATUS)
+        assert status & 1, f"STATUS {status:#x} is not IDLE after every record was written"
+        assert env.checker.checker.quiet, "AXI bursts outstanding with every record written"
+        for number, state in env.software.rings.items():
+            tail = await self.read(job.RING_TAIL + number * job.RING_STRIDE)
+            assert tail == state.head, f"ring {number}: RING_TAIL {tail}, RING_HEAD {state.head}"
+        head = await self.read(job.CPL_HEAD)
+        assert head == env.software.cpl_tail, f"CPL_HEAD {head}, software has taken up to {env.software.cpl_tail}"
+        await self.post(ring, [self.clean_decode(slot=slot, iter_limit=2)])
+        await self.wait_for_completions()
+
+
+@pyuvm.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+class AbortRaceTest(ReleaseTest):
+    """ABORT swept cycle by cycle across the unload and the record write of a decode, a READ_ERR and a BAD_DESC."""
+
+    backpressure = 0.0
+    read_latency = 20
+
+    async def body(self):
+        self.offsets = {}
+        code = codes.load("n192_r12")
+        _, word, _ = frame(code, 0, code.buf_len, CLEAN_EBN0, self.rng)
+        clean = llr_bytes(noise_free_llrs(sent_bits(code, 0, code.buf_len, word)), self.rng)
+        in_addr = self.layout.take(len(clean), unaligned=True)
+        self.env.memory.write(in_addr, clean)
+
+        def decode():
+            desc, canary = self.decode_descriptor(code, clean, slot=1, iter_limit=3)
+            desc.in_addr = in_addr
+            return desc, canary
+
+        await self.sweep("decode", decode, (job.ABORT_FETCH, job.ABORT_DECODING), strict_from="unload")
+
+        failing = self.layout.take(len(clean), unaligned=True)
+        self.env.memory.write(failing, clean)
+        self.env.memory.read_errors.append((failing + len(clean) - 1, failing + len(clean)))
+
+        def read_error():
+            desc, canary = self.decode_descriptor(code, clean, slot=2)
+            desc.in_addr = failing
+            return desc, canary
+
+        await self.sweep("read_error", read_error, (job.ABORT_FETCH,), strict_from="record")
+
+        def bad_descriptor():
+            desc, canary = self.clean_decode(slot=3)
+            desc.op = 2
+            return desc, canary
+
+        await self.sweep("bad_desc", bad_descriptor, ("bad",), strict_from="record")
+
+        for name, seen in self.offsets.items():
+            self.logger.info(f"{name}: abort at record AW offsets {sorted(seen)}")
+            assert 0 in seen, f"{name}: no abort landed in the cycle of the record's AW"
+        await self.idle_check()
+
+    async def trial(self, make, delay):
+        desc, canary = make()
+        jobs, ar_cycle = await self.post_and_wait_read(0, [(desc, canary)])
+        abort_cycle = None
+        if delay is not None:
+            abort_cycle = await self.write_at(ar_cycle + delay, job.ABORT, desc.tag)
+        await self.completions(1)
+        return jobs[0], ar_cycle, abort_cycle
+
+    async def sweep(self, name, make, phases, strict_from):
+        item, ar_cycle, _ = await self.trial(make, None)
+        self.expect_run([item])
+        record_delay = self.first_aw(ID_CPL, ar_cycle) - ar_cycle
+        unload = self.first_aw(ID_DECODED, ar_cycle)
+        unload_delay = unload - ar_cycle if unload is not None and unload < ar_cycle + record_delay else record_delay
+        # the end of decoding moves by a few cycles from run to run, so the window before the unload is wide
+        before = 40 if strict_from == "unload" else 6
+        delays = [unload_delay - 150] + list(range(unload_delay - before, unload_delay - 6, 2))
+        delays += list(range(unload_delay - 6, unload_delay + 3))
+        delays += list(range(unload_delay + 3, record_delay - 3, 4)) + list(range(record_delay - 3, record_delay + 4))
+        seen = set()
+        outcomes = Counter()
+        last_tag = None
+        for delay in sorted(set(delays)):
+            if delay < 1:
+                continue
+            item, ar_cycle, abort_cycle = await self.trial(make, delay)
+            record_cycle = self.first_aw(ID_CPL, ar_cycle)
+            unload_cycle = self.first_aw(ID_DECODED, ar_cycle)
+            limit = record_cycle if strict_from == "record" or unload_cycle is None else min(unload_cycle, record_cycle)
+            seen.add(abort_cycle - record_cycle)
+            strict = abort_cycle >= limit
+            outcomes["strict" if strict else "free"] += 1
+            normal = self.env.model.fork().run(item.submission)
+            alternatives = [[normal]]
+            if not strict:
+                for phase in phases:
+                    if phase == "bad":
+                        desc = item.submission.descriptor
+                        record = Completion(tag=desc.tag, ring=0, status=job.ABORTED, index=item.submission.index)
+                        alternatives.append([JobResult(record)])
+                    else:
+                        aborted = Submission(0, item.submission.index, item.submission.descriptor, abort=phase)
+                        alternatives.append([self.env.model.fork().run(aborted)])
+            item.results.append(self.env.model.run(item.submission))
+            self.env.scoreboard.expect([item], alternatives)
+            last_tag = item.submission.descriptor.tag
+            record = next(record for record in self.env.scoreboard.records if record.tag == last_tag)
+            unload_offset = "none" if unload_cycle is None else f"{abort_cycle - unload_cycle:+d}"
+            self.logger.info(f"{name}: abort at unload {unload_offset}, at record {abort_cycle - record_cycle:+d}: "
+                             f"{job.STATUS_NAMES[record.status]} combined {record.combined}")
+            outcomes[job.STATUS_NAMES[record.status]] += 1
+        self.offsets[name] = seen
+        self.logger.info(f"{name}: {dict(outcomes)}")
+        if strict_from == "unload":
+            assert outcomes["ABORTED"] and outcomes["free"] > outcomes["ABORTED"], (
+                f"{name}: the aborts did not straddle the end of decoding: {dict(outcomes)}")
+
+        # a tag whose job has completed must not abort a later job that reuses it
+        desc, canary = self.clean_decode(slot=4, iter_limit=2)
+        desc.tag = last_tag
+        await self.post(0, [(desc, canary)])
+        await self.completions(1)
+
+
+@pyuvm.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+class RingHeadRaceTest(ReleaseTest):
+    """RING_HEAD written at every cycle around and during a slow descriptor read, with stale entries in the ring."""
+
+    backpressure = 0.0
+    read_latency = 12
+    ring = 1
+    ring_size_log2 = 2
+    descriptor_latency = 30
+
+    async def configure(self):
+        await super().configure(rings=[self.ring])
+        state = self.env.software.rings[self.ring]
+        self.env.memory.slow_regions.append(
+            (state.base, state.base + (job.DESC_BYTES << state.size_log2), self.descriptor_latency))
+        for entry in range(1 << state.size_log2):
+            self.poison(entry)
+        self.posted = deque()
+        self.read_errors = []
+        self.env.checker.checker.ar_hooks.append(self.on_descriptor_read)
+
+    def poison(self, entry):
+        state = self.env.software.rings[self.ring]
+        stale = Descriptor(tag=0xBAD0 + entry, op=job.DECODE, code=0, e_bits=64, in_addr=0x10, out_addr=0x10)
+        self.env.memory.write(state.base + job.DESC_BYTES * entry, stale.pack())
+
+    def on_descriptor_read(self, arid, address, beats, cycle):
+        state = self.env.software.rings[self.ring]
+        if arid != ID_DESC or not state.base <= address < state.base + (job.DESC_BYTES << state.size_log2):
+            return
+        entry = (address - state.base) // job.DESC_BYTES
+        waiting = next((posted for posted in self.posted if posted["read"] is None), None)
+        if waiting is None or waiting["entry"] != entry:
+            self.read_errors.append(f"cycle {cycle}: entry {entry} read, next posted unread is {waiting}")
+            return
+        head_address = job.RING_HEAD + self.ring * job.RING_STRIDE
+        writes = [when for when, written, _ in self.watch.writes[waiting["watch_index"]:] if written == head_address]
+        if not writes or cycle <= writes[0]:
+            self.read_errors.append(f"cycle {cycle}: entry {entry} read before its RING_HEAD write")
+        waiting["read"] = cycle
+
+    async def head_write(self, items, when=None):
+        """Places descriptors and writes RING_HEAD once, near a chosen cycle, returning the port cycle."""
+        state = self.env.software.rings[self.ring]
+        size = 1 << state.size_log2
+        for desc, canary in items:
+            self.env.memory.write(state.base + job.DESC_BYTES * state.head, desc.pack())
+            self.env.monitor.stage(self.ring, state.head, desc)
+            self.expect_run([self.expected_job(Submission(self.ring, state.head, desc), canary)])
+            self.posted.append({"entry": state.head, "watch_index": len(self.watch.writes), "read": None})
+            state.head = (state.head + 1) % size
+        cycle = self.env.cycles.now + self.lite_latency if when is None else when
+        return await self.write_at(cycle, job.RING_HEAD + self.ring * job.RING_STRIDE, state.head)
+
+    async def wait_read(self, entry):
+        while entry["read"] is None:
+            await RisingEdge(self.env.dut.clk)
+        return entry["read"]
+
+    async def settle(self):
+        """Waits for every record and puts stale descriptors back into the entries that were read."""
+        await self.wait_for_completions()
+        for posted in self.posted:
+            if posted["read"] is not None:
+                self.poison(posted["entry"])
+        self.posted = deque(posted for posted in self.posted if posted["read"] is None)
+        assert not self.posted, f"descriptors posted and never read: {list(self.posted)}"
+
+    async def race(self, gap, second, rewrite=False):
+        """Starts one descriptor read and writes RING_HEAD again `gap` cycles after the read is expected."""
+        head_cycle = await self.head_write([self.bad_code_descriptor()])
+        entry = self.posted[-1]
+        target = head_cycle + self.read_delay + gap
+        if rewrite:
+            await self.write_at(target, job.RING_HEAD + self.ring * job.RING_STRIDE,
+                                self.env.software.rings[self.ring].head)
+            target = self.env.cycles.now + 8
+        port = await self.head_write(second, when=target)
+        read = await self.wait_read(entry)
+        await self.settle()
+        return port - read
+
+    async def body(self):
+        head_cycle = await self.head_write([self.bad_code_descriptor()])
+        self.read_delay = await self.wait_read(self.posted[-1]) - head_cycle
+        await self.settle()
+
+        offsets = Counter()
+        gaps = list(range(-4, 12)) + list(range(12, self.descriptor_latency + self.read_latency + 8, 3))
+        for number, gap in enumerate(gaps):
+            second = [self.bad_code_descriptor()]
+            if number % 3 == 1:
+                second.append(self.bad_code_descriptor())
+            if number % 5 == 2:
+                second = [self.clean_decode(slot=number % 8, iter_limit=2)]
+            offsets[await self.race(gap, second)] += 1
+
+        # the same value written again while the read is out must not start a second read
+        for gap in (0, 2, self.descriptor_latency // 2):
+            await self.race(gap, [self.bad_code_descriptor()], rewrite=True)
+
+        self.logger.info(f"RING_HEAD writes at these offsets from the descriptor AR: {sorted(offsets.items())}")
+        assert not self.read_errors, f"{len(self.read_errors)} descriptor reads out of order, first: {self.read_errors[0]}"
+        for offset in (-1, 0, 1, 2, self.descriptor_latency // 2):
+            assert offsets[offset], f"no RING_HEAD write landed {offset} cycles after a descriptor AR"
+        await self.setup_ring(0)
+        await self.idle_check(ring=0)
+
+
+@pyuvm.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+class IrqClearRaceTest(ReleaseTest):
+    """W1C of IRQ_STATUS swept across the cycle in which hardware sets CPL, CPL_WRITE_ERR and DESC_ERR."""
+
+    backpressure = 0.0
+    read_latency = 12
+    write_response_delay = 24
+    window = range(-5, 4)
+
+    async def body(self):
+        self.kept = Counter()
+        for bit in (job.IRQ_CPL, job.IRQ_CPL_WRITE_ERR, job.IRQ_DESC_ERR):
+            await self.write(job.IRQ_ENABLE, bit)
+            set_delay = None
+            for number in range(len(self.window) + 1):
+                await self.clear_all()
+                delay = None if set_delay is None else set_delay + self.window[number - 1]
+                ar_cycle, clear_cycle, seen_high, status = await self.trial(bit, delay)
+                if set_delay is None:
+                    rise = self.watch.irq_rise_after(ar_cycle)
+                    assert rise is not None and status & bit, f"bit {bit}: irq did not rise without a clear"
+                    set_delay = rise - ar_cycle
+                    continue
+                if not status & bit and not seen_high:
+                    raise AssertionError(
+                        f"IRQ_STATUS bit {bit} lost: cleared at port cycle {clear_cycle}, "
+                        f"{clear_cycle - ar_cycle - set_delay} cycles from the irq rise of the calibration run, "
+                        "irq never rose and the bit reads 0")
+                self.kept["kept" if status & bit else "cleared"] += 1
+                self.logger.info(f"bit {bit}: clear at rise {clear_cycle - ar_cycle - set_delay:+d}, "
+                                 f"irq seen {seen_high}, bit after {status & bit}")
+        assert self.kept["kept"] and self.kept["cleared"], f"the clears did not straddle the set: {self.kept}"
+        await self.write(job.IRQ_ENABLE, job.IRQ_CPL | job.IRQ_CPL_WRITE_ERR | job.IRQ_DESC_ERR)
+        await self.idle_check()
+
+    async def clear_all(self):
+        await ClockCycles(self.env.dut.clk, 20)
+        status = await self.read(job.IRQ_STATUS)
+        if status:
+            await self.write(job.IRQ_STATUS, status)
+        assert not await self.read(job.IRQ_STATUS), "IRQ_STATUS does not clear"
+
+    async def trial(self, bit, delay):
+        env = self.env
+        software = env.software
+        ring = 0
+        state = software.rings[ring]
+        entry = state.base + job.DESC_BYTES * state.head
+        record_entry = software.cpl_base + job.CPL_BYTES * software.cpl_tail
+        item = self.bad_code_descriptor()
+        if bit == job.IRQ_DESC_ERR:
+            env.memory.read_errors.append((entry, entry + job.DESC_BYTES))
+        if bit == job.IRQ_CPL_WRITE_ERR:
+            env.memory.write_errors.append((record_entry, record_entry + job.CPL_BYTES))
+            env.memory.write(record_entry, bytes([0xEE]) * job.CPL_BYTES)
+        responses = env.checker.checker.cpl_responses
+        jobs, ar_cycle = await self.post_and_wait_read(ring, [item])
+        clear_cycle = None
+        if delay is not None:
+            clear_cycle = await self.write_at(ar_cycle + delay, job.IRQ_STATUS, bit)
+        while env.checker.checker.cpl_responses == responses:
+            await RisingEdge(env.dut.clk)
+        await ClockCycles(env.dut.clk, 30)
+        status = await self.read(job.IRQ_STATUS)
+        seen_high = self.watch.irq_high_between(ar_cycle, env.cycles.now)
+
+        if bit == job.IRQ_CPL_WRITE_ERR:
+            env.memory.write_errors.clear()
+            await self.skip_record(record_entry)
+        else:
+            if bit == job.IRQ_DESC_ERR:
+                jobs[0].submission.desc_error = True
+            self.expect_run(jobs)
+            await self.wait_for_completions()
+        if bit == job.IRQ_DESC_ERR:
+            env.memory.read_errors.clear()
+            await self.write(job.RING_CTRL + ring * job.RING_STRIDE, 1)
+        return ar_cycle, clear_cycle, seen_high, status
+
+    async def skip_record(self, record_entry):
+        """Frees the entry of a record whose write failed, which must be the only new one and unwritten."""
+        software = self.env.software
+        head = await self.read(job.CPL_HEAD)
+        size = 1 << software.cpl_size_log2
+        assert (head - software.cpl_tail) % size == 1, f"CPL_HEAD {head} after one failed record write"
+        seen = bytes(self.env.memory.read(record_entry, job.CPL_BYTES))
+        assert seen == bytes([0xEE]) * job.CPL_BYTES, "a record write that got SLVERR changed memory"
+        software.cpl_tail = (software.cpl_tail + 1) % size
+        software.cpl_taken += 1
+        await self.write(job.CPL_TAIL, software.cpl_tail)
+
+
+@pyuvm.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+class QuiesceResetTest(ReleaseTest):
+    """Rings disabled in mid-traffic, IDLE awaited, then the block reset alone while the memory runs on."""
+
+    env_class = FreeMemoryEnv
+    read_latency = 60
+    code_names = ("n192_r12", "n288_r23")
+
+    def traffic(self, count):
+        items = []
+        for number in range(count):
+            name = CODE_NAMES[number % 2]
+            if number % 5 == 4:
+                code = codes.load(name)
+                info = random_info(code, self.rng)
+                items.append(self.encode_descriptor(code, info, number % 4, code.buf_len + 40))
+            else:
+                items.append(self.noisy_decode(name, 3.0, rv=number % 4, slot=number, iter_limit=4))
+        slow = items[1][0]
+        self.env.memory.slow_regions.append((slow.in_addr, slow.in_addr + 64, 1500))
+        return items
+
+    async def body(self):
+        env = self.env
+        dut = env.dut
+        items = self.traffic(10)
+        jobs = await self.post(0, items[:5], expect=False)
+        jobs += await self.post(2, items[5:], expect=False)
+        await ClockCycles(dut.clk, int(self.rng.integers(300, 900)))
+
+        for ring in range(job.RINGS):
+            await self.write(job.RING_CTRL + ring * job.RING_STRIDE, 0)
+        busy_reads = 0
+        for _ in range(2000):
+            sequence = await ReadSeq(env, job.STATUS).run()
+            if sequence.item.result & 1:
+                assert env.checker.checker.last_quiet_cycle >= sequence.item.start_cycle, (
+                    f"STATUS.IDLE read 1 at cycle {sequence.item.end_cycle} with AXI bursts outstanding")
+                break
+            busy_reads += 1
+            await self.clear_irq()
+            await self.drain()
+        else:
+            raise AssertionError("STATUS.IDLE never read 1 after every ring was disabled")
+        assert busy_reads, "the block was idle before the rings were disabled, so nothing was in flight"
+
+        tails = {}
+        for ring in (0, 2):
+            tails[ring] = await self.read(job.RING_TAIL + ring * job.RING_STRIDE)
+        taken = [item for item in jobs if item.submission.index < tails[item.submission.ring]]
+        left = [item for item in jobs if item.submission.index >= tails[item.submission.ring]]
+        self.expect_run(taken)
+        await self.drain()
+        assert len(env.scoreboard.records) == len(taken), (
+            f"{len(env.scoreboard.records)} records with IDLE, {len(taken)} descriptors were read")
+        self.logger.info(f"{len(taken)} jobs ran before IDLE, {len(left)} wait for the restart")
+
+        # reset the block alone, with a register read in the first cycle after it
+        await ClockCycles(dut.clk, 10)
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 5)
+        await RisingEdge(dut.clk)
+        read = cocotb.start_soon(env.axil.read(job.ID, 4))
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        response = await read
+        assert int.from_bytes(response.data, "little") == job.ID_VALUE, "ID read in the first cycle after reset"
+        status = await self.read(job.STATUS)
+        assert status == 1, f"STATUS {status:#x} after reset"
+
+        env.software = type(env.software)()
+        env.model.harq = type(env.model.harq)()
+        env.model.table = job.CodeTable()
+        await self.configure()
+        again = []
+        for item in left:
+            desc = item.submission.descriptor
+            again.append((desc, item.canary))
+        again += [self.clean_decode(slot=20 + number, iter_limit=2) for number in range(2)]
+        await self.post(1, again)
+        await self.idle_check()
+
+
+@pyuvm.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+class CompletionFullTest(ReleaseTest):
+    """Completions ready while a 4-entry completion ring is full, with slow record write responses."""
+
+    cpl_size_log2 = 2
+    write_response_delay = 60
+    backpressure = 0.0
+
+    async def configure(self):
+        await super().configure()
+        self.issued = 0
+        self.full_errors = []
+        self.env.checker.checker.aw_hooks.append(self.on_record)
+
+    def on_record(self, awid, address, beats, cycle):
+        if awid != ID_CPL:
+            return
+        software = self.env.software
+        size = 1 << software.cpl_size_log2
+        expected = software.cpl_base + job.CPL_BYTES * (self.issued % size)
+        if address != expected:
+            self.full_errors.append(f"cycle {cycle}: record {self.issued} written at {address:#x}, entry at {expected:#x}")
+        in_use = self.issued - software.cpl_taken
+        if in_use >= size - 1:
+            self.full_errors.append(f"cycle {cycle}: record {self.issued} written with {in_use} entries in use of {size}")
+        self.issued += 1
+
+    async def take_one(self, when=None, count=1):
+        """Reads the oldest records and frees their entries, with the CPL_TAIL write near a chosen cycle."""
+        if when is not None:
+            await self.env.cycles.wait_until(when - self.lite_latency)
+        software = self.env.software
+        size = 1 << software.cpl_size_log2
+        for _ in range(count):
+            address = software.cpl_base + job.CPL_BYTES * software.cpl_tail
+            self.env.scoreboard.record(bytes(self.env.memory.read(address, job.CPL_BYTES)), software.cpl_taken,
+                                       software.cpl_size_log2)
+            software.cpl_taken += 1
+            software.cpl_tail = (software.cpl_tail + 1) % size
+        return await self.write_at(self.env.cycles.now + self.lite_latency, job.CPL_TAIL, software.cpl_tail)
+
+    async def body(self):
+        env = self.env
+        clk = env.dut.clk
+        checker = env.checker.checker
+        code = codes.load("n192_r12")
+        failing = self.noisy_decode("n192_r12", 3.0, slot=6)
+        env.memory.read_errors.append((failing[0].in_addr + 5, failing[0].in_addr + 6))
+        items = [self.bad_code_descriptor() for _ in range(4)]
+        items += [self.clean_decode(slot=number, iter_limit=2) for number in range(3)]
+        items += [self.encode_descriptor(code, random_info(code, self.rng), 1, 700), failing]
+        items += [self.bad_code_descriptor() for _ in range(3)]
+        responses = checker.cpl_responses
+        first_response = len(checker.cpl_response_cycles)
+        await self.post(0, items[:6])
+        await self.post(1, items[6:])
+        total = len(items)
+
+        # three records fill the ring and the fourth BAD_CODE is ready behind them
+        await ClockCycles(clk, 6000)
+        head = await self.read(job.CPL_HEAD)
+        assert head == 3, f"CPL_HEAD {head} with a 4-entry ring that software has not drained"
+        tail = await self.read(job.RING_TAIL)
+        assert tail >= 4, f"ring 0 RING_TAIL {tail}, the fourth descriptor was not read"
+        assert self.issued == 3, f"{self.issued} record writes into a 4-entry ring that software has not drained"
+        snapshot = bytes(env.memory.read(env.software.cpl_base, 3 * job.CPL_BYTES))
+        await ClockCycles(clk, 2000)
+        assert self.issued == 3 and bytes(env.memory.read(env.software.cpl_base, 3 * job.CPL_BYTES)) == snapshot
+
+        # free one entry at a time, each CPL_TAIL write swept across the response of the record it let through
+        await self.take_one()
+        offsets = Counter()
+        step = 0
+        while env.software.cpl_taken < total:
+            issued = self.issued
+            if issued < total:
+                for _ in range(400):
+                    if self.issued > issued:
+                        break
+                    await ClockCycles(clk, 10)
+                assert self.issued > issued, f"no record written after freeing an entry, {issued} of {total} written"
+                aw = [cycle for awid, _, cycle in self.aw_log if awid == ID_CPL][-1]
+                port = await self.take_one(when=aw + 2 + self.write_response_delay + step % 9 - 2)
+                while checker.cpl_responses - responses < issued + 1:
+                    await ClockCycles(clk, 1)
+                offsets[port - checker.cpl_response_cycles[first_response + issued]] += 1
+                step += 1
+            else:
+                while checker.cpl_responses - responses < total:
+                    await ClockCycles(clk, 10)
+                await self.take_one()
+        self.logger.info(f"CPL_TAIL writes at these offsets from a record's response: {sorted(offsets.items())}")
+        assert not self.full_errors, f"{len(self.full_errors)} record writes into a full ring, first: {self.full_errors[0]}"
+        assert offsets[0], "no CPL_TAIL write landed in the cycle of a record's write response"
+
+        # three entries freed at once let three record writes out together, and no fourth
+        more = [self.bad_code_descriptor() for _ in range(7)]
+        await self.post(2, more)
+        await ClockCycles(clk, 1500)
+        assert self.issued - env.software.cpl_taken == 3, f"{self.issued - env.software.cpl_taken} records in the ring"
+        await self.take_one(count=3)
+        await ClockCycles(clk, 4 * self.write_response_delay)
+        assert self.issued - env.software.cpl_taken == 3, f"{self.issued - env.software.cpl_taken} records in the ring"
+        assert not self.full_errors, f"{len(self.full_errors)} record writes into a full ring, first: {self.full_errors[0]}"
+        await self.idle_check()
+
+
+@pyuvm.test(timeout_time=4 * TIMEOUT_US, timeout_unit="us")
+class MixedTrafficTest(ReleaseTest):
+    """Random decodes, encodes and bad descriptors on four rings with aborts, AXI errors, latency and register reads."""
+
+    descriptors = 36
+    code_names = CODE_NAMES
+    ring_size_log2 = 3
+    cpl_size_log2 = 5
+    max_cycles = 1_500_000
+    abort_chance = 0.12
+
+    async def configure(self):
+        await super().configure()
+        self.def_iter = int(self.rng.integers(2, 9))
+        await self.write(job.DEF_ITER, self.def_iter)
+        self.env.model.def_iter = self.def_iter
+        self.posted_jobs = []
+        self.aborts = {}
+        self.unload_cycles = {}
+        self.register_errors = []
+        self.producer_done = False
+        self.desc_error_entries = {}
+        self.stats = Counter()
+        self.last_tail = Counter()
+        self.posted_count = Counter()
+        self.env.checker.checker.aw_hooks.append(self.on_output)
+        stage = self.env.monitor.stage
+
+        def count_and_stage(ring, index, desc):
+            self.posted_count[ring] += 1
+            stage(ring, index, desc)
+
+        self.env.monitor.stage = count_and_stage
+
+    def on_output(self, awid, address, beats, cycle):
+        if awid in (ID_DECODED, ID_ENCODED):
+            for item in self.posted_jobs:
+                desc = item.submission.descriptor
+                low = desc.out_addr & ~15
+                if low <= address < low + 16 * beats and desc.tag not in self.unload_cycles:
+                    self.unload_cycles[desc.tag] = cycle
+
+    # stimulus
+    def random_item(self, ring):
+        rng = self.rng
+        kind = rng.choice(["decode", "encode", "bad"], p=[0.78, 0.15, 0.07])
+        name = str(rng.choice(CODE_NAMES))
+        code = codes.load(name)
+        if kind == "bad":
+            desc, canary = self.clean_decode(slot=0)
+            choice = int(rng.integers(4))
+            if choice == 0:
+                desc.op = int(rng.integers(2, 4))
+            elif choice == 1:
+                desc.iter_limit = int(rng.integers(31, 32))
+            elif choice == 2:
+                desc.e_bits = int(rng.choice([0, ratematch.MAX_E + 1]))
+            else:
+                desc.code = UNUSED_CODE
+            self.stats["bad"] += 1
+            return desc, canary
+        if kind == "encode":
+            e_bits = int(rng.integers(code.buf_len // 2, min(2 * code.buf_len, ratematch.MAX_E)))
+            desc, canary = self.encode_descriptor(code, random_info(code, rng), int(rng.integers(4)), e_bits)
+            if rng.random() < 0.1:
+                self.fail_read(desc.in_addr, job.info_bytes(code))
+            if rng.random() < 0.06:
+                self.fail_write(desc.out_addr, ratematch.packed_length(e_bits))
+            self.stats["encode"] += 1
+            return desc, canary
+        rv = int(rng.integers(4))
+        e_bits = int(rng.integers(code.buf_len // 2, min(code.buf_len * 3 // 2, ratematch.MAX_E)))
+        ebn0 = {"n192_r12": 2.5, "n288_r23": 3.0, "n384_r13": 2.0, "n384_r56": 4.5}[name] + float(rng.uniform(-0.5, 2.0))
+        slot = 8 * ring + int(rng.integers(3))
+        combine = int(rng.random() < 0.5)
+        iter_limit = int(rng.choice([0, 1, 2, 3, 4, 6, 8]))
+        desc, canary = self.noisy_decode(name, ebn0, rv=rv, e_bits=e_bits, slot=slot, combine=combine,
+                                         iter_limit=iter_limit)
+        if rng.random() < 0.1:
+            self.fail_read(desc.in_addr, desc.e_bits)
+        if rng.random() < 0.05:
+            self.fail_write(desc.out_addr, job.info_bytes(code))
+        if rng.random() < 0.15:
+            self.env.memory.slow_regions.append((desc.in_addr, desc.in_addr + desc.e_bits, int(rng.integers(50, 600))))
+        self.stats["combine" if combine else "new"] += 1
+        return desc, canary
+
+    def fail_read(self, address, length):
+        where = address + int(self.rng.integers(length))
+        self.env.memory.read_errors.append((where, where + 1))
+        if self.rng.random() < 0.5:
+            self.env.memory.decode_errors.append((where, where + 1))
+        self.stats["read_error"] += 1
+
+    def fail_write(self, address, length):
+        where = address + int(self.rng.integers(length))
+        self.env.memory.write_errors.append((where, where + 1))
+        self.stats["write_error"] += 1
+
+    async def produce(self):
+        rng = self.rng
+        remaining = self.descriptors
+        while remaining:
+            ring = int(rng.choice(job.RINGS, p=[0.2, 0.25, 0.25, 0.3]))
+            count = min(remaining, int(rng.integers(1, 4)))
+            state = self.env.software.rings[ring]
+            planted = None
+            if rng.random() < 0.08 and ring not in self.desc_error_entries:
+                count = 1
+                planted = state.head
+                entry = state.base + job.DESC_BYTES * state.head
+                self.env.memory.read_errors.append((entry, entry + job.DESC_BYTES))
+                self.desc_error_entries[ring] = planted
+                self.stats["desc_error"] += 1
+            items = [self.random_item(ring) for _ in range(count)]
+            jobs = await self.post(ring, items, expect=False)
+            self.posted_jobs += jobs
+            remaining -= count
+            for item in jobs:
+                desc = item.submission.descriptor
+                if planted is not None:
+                    item.submission.desc_error = True
+                elif self.env.model.check_descriptor(desc) is None and rng.random() < self.abort_chance:
+                    cocotb.start_soon(self.abort_later(desc.tag, int(rng.integers(0, 3000))))
+            if rng.random() < 0.05:
+                cocotb.start_soon(self.abort_later(0xF000 + int(rng.integers(0x1000)), 0))
+            if rng.random() < 0.1:
+                self.env.set_backpressure(float(rng.choice([0.0, 0.1, 0.3, 0.5])))
+                self.env.memory.read_latency = int(rng.integers(4, 160))
+            await ClockCycles(self.env.dut.clk, int(rng.integers(0, 400)))
+        self.producer_done = True
+
+    async def abort_later(self, tag, delay):
+        await ClockCycles(self.env.dut.clk, delay)
+        seen = {record.tag for record in self.env.scoreboard.records}
+        start = self.env.cycles.now
+        await AbortSeq(self.env, tag).run()
+        self.aborts[tag] = {"start": start, "record_seen": tag in seen}
+        self.stats["abort"] += 1
+
+    async def read_registers(self):
+        env = self.env
+        software = env.software
+        while not self.producer_done or len(env.scoreboard.records) < len(self.posted_jobs):
+            await ClockCycles(env.dut.clk, int(self.rng.integers(50, 400)))
+            ring = int(self.rng.integers(job.RINGS))
+            offset = ring * job.RING_STRIDE
+            state = software.rings[ring]
+            fixed = {job.ID: job.ID_VALUE, job.DEF_ITER: self.def_iter, job.CNP_OFFSET: job.CNP_OFFSET_RESET,
+                     job.CODE_VALID: (1 << len(self.code_names)) - 1, job.RING_SIZE + offset: state.size_log2,
+                     job.RING_BASE_LO + offset: state.base & 0xFFFF_FFFF, job.RING_BASE_HI + offset: state.base >> 32,
+                     job.CPL_SIZE: software.cpl_size_log2, job.CPL_BASE_LO: software.cpl_base & 0xFFFF_FFFF,
+                     0x030: 0, 0x2A0: 0}
+            address = int(self.rng.choice(list(fixed) + [job.RING_TAIL + offset, job.STATUS]))
+            sequence = await ReadSeq(env, address).run()
+            value = sequence.item.result
+            if address in fixed and value != fixed[address]:
+                self.register_errors.append(f"{address:#05x} read {value:#x}, expected {fixed[address]:#x}")
+            elif address == job.RING_TAIL + offset:
+                # the tail is followed as a count, the smallest that fits the value, so a lap is never guessed
+                size = 1 << state.size_log2
+                previous = self.last_tail[ring]
+                tail = previous + (value - previous) % size
+                if self.posted_count[ring] - previous < size and tail > self.posted_count[ring]:
+                    self.register_errors.append(f"ring {ring} RING_TAIL {value} passed RING_HEAD {state.head}")
+                self.last_tail[ring] = tail
+            elif address == job.STATUS and value & 1:
+                if env.checker.checker.last_quiet_cycle < sequence.item.start_cycle:
+                    self.register_errors.append(f"STATUS.IDLE read 1 at cycle {sequence.item.end_cycle} while busy")
+            self.stats["register_read"] += 1
+
+    async def consume(self):
+        env = self.env
+        deadline = env.cycles.now + self.max_cycles
+        while not self.producer_done or len(env.scoreboard.records) < len(self.posted_jobs):
+            if env.cycles.now > deadline:
+                raise AssertionError(f"{len(env.scoreboard.records)} of {len(self.posted_jobs)} records at the time limit")
+            await env.wait_irq_or(300)
+            await self.clear_irq()
+            count = len(env.scoreboard.records)
+            await self.drain()
+            for record in env.scoreboard.records[count:]:
+                if record.status == job.DESC_ERR:
+                    state = env.software.rings[record.ring]
+                    address = state.base + job.DESC_BYTES * record.index
+                    env.memory.read_errors[:] = [region for region in env.memory.read_errors
+                                                 if region != (address, address + job.DESC_BYTES)]
+                    self.desc_error_entries.pop(record.ring, None)
+                    await self.write(job.RING_CTRL + record.ring * job.RING_STRIDE, 1)
+
+    async def body(self):
+        reader = cocotb.start_soon(self.read_registers())
+        consumer = cocotb.start_soon(self.consume())
+        await self.produce()
+        await consumer
+        await reader
+        self.predict()
+        assert not self.register_errors, f"{len(self.register_errors)} register reads wrong, first: {self.register_errors[0]}"
+        self.logger.info(f"mixed traffic: {dict(self.stats)}")
+        valid = await self.read(job.SLOT_VALID)
+        expected = self.env.model.harq.valid_mask()
+        assert valid == expected, f"SLOT_VALID {valid:#010x}, expected {expected:#010x}"
+        await self.idle_check()
+
+    def predict(self):
+        """Predicts every job in post order, taking the outcome of each abort from its record."""
+        records = {}
+        for record in self.env.scoreboard.records:
+            records.setdefault((record.ring, record.index, record.tag), record)
+        model = self.env.model
+        for item in self.posted_jobs:
+            sub = item.submission
+            desc = sub.descriptor
+            key = (sub.ring, sub.index, 0 if sub.desc_error else desc.tag)
+            record = records.get(key)
+            abort = self.aborts.get(desc.tag) if not sub.desc_error else None
+            sub.abort = None
+            if abort is not None and record is not None and record.status == job.ABORTED:
+                if abort["record_seen"]:
+                    self.env.scoreboard.error(f"tag {desc.tag} ABORTED by an abort issued after its record was read")
+                unload = self.unload_cycles.get(desc.tag)
+                if unload is not None and unload < abort["start"]:
+                    self.env.scoreboard.error(f"tag {desc.tag} ABORTED by an abort issued after its output write began")
+                if desc.op == job.ENCODE:
+                    sub.abort = job.ABORT_QUEUED
+                else:
+                    sub.abort = job.ABORT_DECODING if record.combined else job.ABORT_FETCH
+                self.stats[f"aborted_{sub.abort}"] += 1
+            item.results.append(model.run(sub))
+            self.env.scoreboard.expect([item])
+
+
+@pyuvm.test(timeout_time=40 * TIMEOUT_US, timeout_unit="us")
+class MixedTrafficLongTest(MixedTrafficTest):
+    """The mixed traffic test with a few hundred descriptors."""
+
+    descriptors = 300
+    ring_size_log2 = 4
+    max_cycles = 12_000_000
