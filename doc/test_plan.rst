@@ -183,6 +183,83 @@ Invariants and corner cases
    * - Reset in mid-traffic and an access in the first cycle after it
      - ResetTest
 
+Release tests
+-------------
+
+The tests in ``dv/top/release_tests.py`` (``dv/top/test_top_release.py``)
+aim at the races of the specification's section "Ordering and races" and at
+corruption and hangs under mixed traffic. A race test moves one register
+write across a window of cycles, one cycle at a time, and logs the cycle at
+which the write and the event it races reached the ports. It fails if the
+sweep did not reach the cycle it aims at. Where the specification leaves the
+outcome free, the scoreboard accepts each legal result and the test checks
+the invariants instead: one record for every descriptor, output equal to the
+model, no byte written outside an output buffer or the completion ring, and
+an idle block that takes one more job at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Test
+     - Stimulus
+     - Checked
+   * - AbortRaceTest
+     - ABORT swept from 150 cycles before a decode's output AW to 3 cycles
+       after its record's AW, and from 6 cycles before to 3 cycles after the
+       record's AW of a READ_ERR job and of a BAD_DESC descriptor. The tag is
+       then reused by a later job.
+     - Before the output AW either outcome, ABORTED with COMBINED = 1 and no
+       output or the normal result. From the output AW on (from the record's
+       AW for the others) only the normal result. The sweep must reach both
+       outcomes, and the later job with the same tag runs normally.
+   * - RingHeadRaceTest
+     - A 4-entry ring whose descriptor reads take 30 extra cycles. RING_HEAD
+       is written again from 4 cycles before to 45 cycles after the read of
+       the previous descriptor, adding one or two entries, and three times
+       with an unchanged value. Entries that are not posted hold stale
+       descriptors.
+     - Every entry is read once, in order, and only after the RING_HEAD
+       write that posted it. No stale descriptor is used.
+   * - IrqClearRaceTest
+     - The W1C of CPL, CPL_WRITE_ERR and DESC_ERR swept from 5 cycles before
+       to 3 cycles after the cycle in which ``irq`` rises for that bit, with
+       only that bit enabled.
+     - In every trial either ``irq`` was seen high or the bit reads 1 after
+       the clear. Both a kept and a cleared bit must occur.
+   * - QuiesceResetTest
+     - Decode and encode jobs on two rings with a 1,500-cycle fetch. Every
+       ring is disabled and STATUS polled until IDLE, and then only the block
+       is reset while the memory model runs on. A register read is offered in
+       the first cycle after reset. The descriptors not yet read are posted
+       again.
+     - IDLE never reads 1 with a burst outstanding, every descriptor read
+       before IDLE has its record, and after the reset no stale beat arrives
+       and every job completes.
+   * - CompletionFullTest
+     - A 4-entry completion ring that software does not drain, with write
+       responses held 60 cycles, against twelve jobs of every kind. Entries
+       are freed one at a time with the CPL_TAIL write swept across the
+       response of the record just let through, then three at once.
+     - No record write is issued while three entries are in use, counting
+       writes whose response is outstanding. The records already in the ring
+       stay unchanged while completions wait, and nothing is dropped.
+   * - MixedTrafficTest (36 descriptors), MixedTrafficLongTest (300, slow)
+     - Four rings of decodes on the four codes (punctured and shortened
+       included) with random E, RV and ITER, NEW and COMBINE on three slots
+       per ring, encodes, bad descriptors, descriptor read errors, SLVERR and
+       DECERR on inputs, output write errors, aborts at random times and of
+       unknown tags, and random latency, slow buffers, backpressure and
+       register reads.
+     - Every record and output against the model in post order, with the
+       outcome of each abort taken from its record's status and COMBINED
+       bit. An abort issued after its job's output write began or its
+       record was read must have no effect. SLOT_VALID equals the model's at
+       the end.
+
+The random tests take their seed from ``KL_SEED`` (default 1), and a run
+with another seed writes to ``build/top/<test>_seed<N>``.
+
 Not covered
 -----------
 
@@ -193,10 +270,17 @@ Not covered
 * ``ringN_preempts_lower`` cannot tell a lower ring that waits for a held slot
   from one that is eligible, so a count in other tests does not by itself
   show priority. Only QueueCornerTest checks the read order.
-* ``cpl_ring_full`` shows that the ring became full, not that a completion was
-  ready while it was.
-* An abort racing a completion record in the same cycle, RING_HEAD written
-  during a descriptor fetch, and a W1C clear in the same cycle as a hardware
-  set are not aimed at by any test. They may occur by chance in random timing.
-* A reset with AXI bursts outstanding is only tested with the memory reset
-  together with the block.
+* ``cpl_ring_full`` shows that the ring became full. CompletionFullTest shows
+  that completions were ready while it was.
+* The race tests aim at the cycles seen at the ports. Where an internal
+  pipeline sits between a port and the state it races with, the sweep of a
+  few cycles either side covers the internal cycle, but which trial hit it is
+  not visible.
+* A reset of the block alone with AXI bursts outstanding is outside the
+  specification, which requires the AXI peers to be reset with the block. It
+  is tested with the memory reset too (ResetTest) and, with the memory
+  running on, only after the rings were disabled and IDLE read 1
+  (QuiesceResetTest).
+* The mixed traffic tests keep each HARQ slot on one ring, so the order of
+  jobs on a slot is the ring order. Two rings on one slot are tested only in
+  HarqTest.
