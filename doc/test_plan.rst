@@ -206,13 +206,15 @@ an idle block that takes one more job at the end.
      - Checked
    * - AbortRaceTest
      - ABORT swept from 150 cycles before a decode's output AW to 3 cycles
-       after its record's AW, and from 6 cycles before to 3 cycles after the
-       record's AW of a READ_ERR job and of a BAD_DESC descriptor. The tag is
-       then reused by a later job.
-     - Before the output AW either outcome, ABORTED with COMBINED = 1 and no
-       output or the normal result. From the output AW on (from the record's
-       AW for the others) only the normal result. The sweep must reach both
-       outcomes, and the later job with the same tag runs normally.
+       after its record's AW, from 6 cycles before to 3 cycles after the
+       record's AW of a READ_ERR job and of a BAD_DESC descriptor, and from
+       40 cycles before an encode's input AR to 3 cycles after its record's
+       AW. The tag is then reused by a later job.
+     - Before the output AW of a decode either outcome, ABORTED with
+       COMBINED = 1 and no output or the normal result, and from it on only
+       the normal result. An encode must complete normally from its input AR
+       on, the others from their record's AW on. The decode sweep must reach
+       both outcomes, and the later job with the same tag runs normally.
    * - RingHeadRaceTest
      - A 4-entry ring whose descriptor reads take 30 extra cycles. RING_HEAD
        is written again from 4 cycles before to 45 cycles after the read of

@@ -1,5 +1,6 @@
 """Release tests of klatovy_ldpc: races at the ports and randomized mixed traffic."""
 
+import json
 import logging
 from collections import Counter, deque
 
@@ -21,7 +22,7 @@ from top_tests import CLEAN_EBN0, TIMEOUT_US, KlBaseTest
 CODE_NAMES = ("n192_r12", "n288_r23", "n384_r13", "n384_r56")
 UNUSED_CODE = 9
 ID_DESC = 0
-ID_LLR = 1
+ID_INFO = 2
 ID_CPL = 0
 ID_DECODED = 1
 ID_ENCODED = 2
@@ -158,6 +159,21 @@ class ReleaseTest(KlBaseTest):
         return desc, canary
 
     # writes that land at a chosen cycle
+    def set_backpressure(self, probability):
+        """Changes the backpressure in mid-run.
+
+        Clearing a pause generator leaves the channel in its last pause state, so we also release
+        the pause, or a channel could stay stalled for good.
+        """
+        self.env.set_backpressure(probability)
+        if probability == 0:
+            channels = list(self.env.memory.channels().values())
+            channels += [self.env.axil.write_if.aw_channel, self.env.axil.write_if.w_channel,
+                         self.env.axil.write_if.b_channel, self.env.axil.read_if.ar_channel,
+                         self.env.axil.read_if.r_channel]
+            for channel in channels:
+                channel.pause = False
+
     async def measure_lite_latency(self):
         start = self.env.cycles.now
         count = len(self.watch.writes)
@@ -174,6 +190,9 @@ class ReleaseTest(KlBaseTest):
 
     def first_aw(self, awid, after):
         return next((cycle for burst_id, _, cycle in self.aw_log if burst_id == awid and cycle > after), None)
+
+    def first_ar(self, arid, after):
+        return next((cycle for burst_id, _, _, cycle in self.ar_log if burst_id == arid and cycle > after), None)
 
     async def post_and_wait_read(self, ring, items, expect=False):
         """Posts descriptors and waits until the block issues the read of the first one."""
@@ -228,7 +247,8 @@ class AbortRaceTest(ReleaseTest):
             desc.in_addr = in_addr
             return desc, canary
 
-        await self.sweep("decode", decode, (job.ABORT_FETCH, job.ABORT_DECODING), strict_from="unload")
+        await self.sweep("decode", decode, (job.ABORT_FETCH, job.ABORT_DECODING),
+                         boundary=lambda after: self.first_aw(ID_DECODED, after), straddle=True)
 
         failing = self.layout.take(len(clean), unaligned=True)
         self.env.memory.write(failing, clean)
@@ -239,14 +259,20 @@ class AbortRaceTest(ReleaseTest):
             desc.in_addr = failing
             return desc, canary
 
-        await self.sweep("read_error", read_error, (job.ABORT_FETCH,), strict_from="record")
+        await self.sweep("read_error", read_error, (job.ABORT_FETCH,))
 
         def bad_descriptor():
             desc, canary = self.clean_decode(slot=3)
             desc.op = 2
             return desc, canary
 
-        await self.sweep("bad_desc", bad_descriptor, ("bad",), strict_from="record")
+        await self.sweep("bad_desc", bad_descriptor, ("bad",))
+
+        # an encode has no effect from the read of its input on
+        def encode():
+            return self.encode_descriptor(code, random_info(code, self.rng), 2, 900)
+
+        await self.sweep("encode", encode, (job.ABORT_QUEUED,), boundary=lambda after: self.first_ar(ID_INFO, after))
 
         for name, seen in self.offsets.items():
             self.logger.info(f"{name}: abort at record AW offsets {sorted(seen)}")
@@ -262,14 +288,19 @@ class AbortRaceTest(ReleaseTest):
         await self.completions(1)
         return jobs[0], ar_cycle, abort_cycle
 
-    async def sweep(self, name, make, phases, strict_from):
+    async def sweep(self, name, make, phases, boundary=None, straddle=False):
+        """Aborts one job per trial at a cycle swept across the boundary and the record's AW.
+
+        From the boundary (the output AW of a decode, the input AR of an encode) and from the
+        record's AW on, only the result without the abort is legal.
+        """
         item, ar_cycle, _ = await self.trial(make, None)
         self.expect_run([item])
         record_delay = self.first_aw(ID_CPL, ar_cycle) - ar_cycle
-        unload = self.first_aw(ID_DECODED, ar_cycle)
+        unload = boundary(ar_cycle) if boundary is not None else None
         unload_delay = unload - ar_cycle if unload is not None and unload < ar_cycle + record_delay else record_delay
-        # the end of decoding moves by a few cycles from run to run, so the window before the unload is wide
-        before = 40 if strict_from == "unload" else 6
+        # the end of decoding moves by a few cycles from run to run, so the window before the boundary is wide
+        before = 40 if boundary is not None else 6
         delays = [unload_delay - 150] + list(range(unload_delay - before, unload_delay - 6, 2))
         delays += list(range(unload_delay - 6, unload_delay + 3))
         delays += list(range(unload_delay + 3, record_delay - 3, 4)) + list(range(record_delay - 3, record_delay + 4))
@@ -281,8 +312,8 @@ class AbortRaceTest(ReleaseTest):
                 continue
             item, ar_cycle, abort_cycle = await self.trial(make, delay)
             record_cycle = self.first_aw(ID_CPL, ar_cycle)
-            unload_cycle = self.first_aw(ID_DECODED, ar_cycle)
-            limit = record_cycle if strict_from == "record" or unload_cycle is None else min(unload_cycle, record_cycle)
+            unload_cycle = boundary(ar_cycle) if boundary is not None else None
+            limit = record_cycle if unload_cycle is None else min(unload_cycle, record_cycle)
             seen.add(abort_cycle - record_cycle)
             strict = abort_cycle >= limit
             outcomes["strict" if strict else "free"] += 1
@@ -302,12 +333,12 @@ class AbortRaceTest(ReleaseTest):
             last_tag = item.submission.descriptor.tag
             record = next(record for record in self.env.scoreboard.records if record.tag == last_tag)
             unload_offset = "none" if unload_cycle is None else f"{abort_cycle - unload_cycle:+d}"
-            self.logger.info(f"{name}: abort at unload {unload_offset}, at record {abort_cycle - record_cycle:+d}: "
+            self.logger.info(f"{name}: abort at boundary {unload_offset}, at record {abort_cycle - record_cycle:+d}: "
                              f"{job.STATUS_NAMES[record.status]} combined {record.combined}")
             outcomes[job.STATUS_NAMES[record.status]] += 1
         self.offsets[name] = seen
         self.logger.info(f"{name}: {dict(outcomes)}")
-        if strict_from == "unload":
+        if straddle:
             assert outcomes["ABORTED"] and outcomes["free"] > outcomes["ABORTED"], (
                 f"{name}: the aborts did not straddle the end of decoding: {dict(outcomes)}")
 
@@ -718,6 +749,7 @@ class MixedTrafficTest(ReleaseTest):
     ring_size_log2 = 3
     cpl_size_log2 = 5
     max_cycles = 1_500_000
+    stall_cycles = 150_000
     abort_chance = 0.12
 
     async def configure(self):
@@ -726,6 +758,7 @@ class MixedTrafficTest(ReleaseTest):
         await self.write(job.DEF_ITER, self.def_iter)
         self.env.model.def_iter = self.def_iter
         self.posted_jobs = []
+        self.slot_codes = {}
         self.aborts = {}
         self.unload_cycles = {}
         self.register_errors = []
@@ -747,8 +780,7 @@ class MixedTrafficTest(ReleaseTest):
         if awid in (ID_DECODED, ID_ENCODED):
             for item in self.posted_jobs:
                 desc = item.submission.descriptor
-                low = desc.out_addr & ~15
-                if low <= address < low + 16 * beats and desc.tag not in self.unload_cycles:
+                if address & ~15 == desc.out_addr & ~15 and desc.tag not in self.unload_cycles:
                     self.unload_cycles[desc.tag] = cycle
 
     # stimulus
@@ -779,10 +811,13 @@ class MixedTrafficTest(ReleaseTest):
                 self.fail_write(desc.out_addr, ratematch.packed_length(e_bits))
             self.stats["encode"] += 1
             return desc, canary
+        # a slot keeps one code, because a COMBINE reads the slot positions of its own code only
+        slot = 8 * ring + int(rng.integers(3))
+        name = self.slot_codes.setdefault(slot, name)
+        code = codes.load(name)
         rv = int(rng.integers(4))
         e_bits = int(rng.integers(code.buf_len // 2, min(code.buf_len * 3 // 2, ratematch.MAX_E)))
         ebn0 = {"n192_r12": 2.5, "n288_r23": 3.0, "n384_r13": 2.0, "n384_r56": 4.5}[name] + float(rng.uniform(-0.5, 2.0))
-        slot = 8 * ring + int(rng.integers(3))
         combine = int(rng.random() < 0.5)
         iter_limit = int(rng.choice([0, 1, 2, 3, 4, 6, 8]))
         desc, canary = self.noisy_decode(name, ebn0, rv=rv, e_bits=e_bits, slot=slot, combine=combine,
@@ -836,7 +871,7 @@ class MixedTrafficTest(ReleaseTest):
             if rng.random() < 0.05:
                 cocotb.start_soon(self.abort_later(0xF000 + int(rng.integers(0x1000)), 0))
             if rng.random() < 0.1:
-                self.env.set_backpressure(float(rng.choice([0.0, 0.1, 0.3, 0.5])))
+                self.set_backpressure(float(rng.choice([0.0, 0.1, 0.3, 0.5])))
                 self.env.memory.read_latency = int(rng.integers(4, 160))
             await ClockCycles(self.env.dut.clk, int(rng.integers(0, 400)))
         self.producer_done = True
@@ -882,14 +917,20 @@ class MixedTrafficTest(ReleaseTest):
 
     async def consume(self):
         env = self.env
-        deadline = env.cycles.now + self.max_cycles
+        progress = env.cycles.now
         while not self.producer_done or len(env.scoreboard.records) < len(self.posted_jobs):
-            if env.cycles.now > deadline:
-                raise AssertionError(f"{len(env.scoreboard.records)} of {len(self.posted_jobs)} records at the time limit")
+            if env.cycles.now - progress > self.stall_cycles:
+                await self.report_stall()
+                raise AssertionError(f"no record for {self.stall_cycles} cycles, {len(env.scoreboard.records)} of "
+                                     f"{len(self.posted_jobs)} posted jobs have one")
             await env.wait_irq_or(300)
             await self.clear_irq()
             count = len(env.scoreboard.records)
             await self.drain()
+            if len(env.scoreboard.records) > count:
+                progress = env.cycles.now
+                if len(env.scoreboard.records) // 20 > count // 20:
+                    self.logger.info(f"{len(env.scoreboard.records)} records at cycle {env.cycles.now}")
             for record in env.scoreboard.records[count:]:
                 if record.status == job.DESC_ERR:
                     state = env.software.rings[record.ring]
@@ -899,11 +940,30 @@ class MixedTrafficTest(ReleaseTest):
                     self.desc_error_entries.pop(record.ring, None)
                     await self.write(job.RING_CTRL + record.ring * job.RING_STRIDE, 1)
 
+    async def report_stall(self):
+        """Logs the registers and every job without a record, for the failure report."""
+        for address in (job.STATUS, job.CPL_HEAD, job.CPL_TAIL, job.SLOT_VALID, job.IRQ_STATUS):
+            self.logger.error(f"stall: register {address:#05x} reads {await self.read(address):#x}")
+        for ring in range(job.RINGS):
+            offset = ring * job.RING_STRIDE
+            tail = await self.read(job.RING_TAIL + offset)
+            control = await self.read(job.RING_CTRL + offset)
+            self.logger.error(f"stall: ring {ring} RING_TAIL {tail} RING_HEAD {self.env.software.rings[ring].head} "
+                              f"RING_CTRL {control}")
+        done = {(record.ring, record.index, record.tag) for record in self.env.scoreboard.records}
+        for item in self.posted_jobs:
+            sub = item.submission
+            if (sub.ring, sub.index, 0 if sub.desc_error else sub.descriptor.tag) not in done:
+                self.log_job(item, None)
+        self.logger.error(f"stall: AXI outstanding reads {self.env.checker.checker.outstanding_reads}, "
+                          f"writes {self.env.checker.checker.outstanding_writes}, aborts {sorted(self.aborts)}")
+        self.dump()
+
     async def body(self):
+        producer = cocotb.start_soon(self.produce())
         reader = cocotb.start_soon(self.read_registers())
-        consumer = cocotb.start_soon(self.consume())
-        await self.produce()
-        await consumer
+        await cocotb.start_soon(self.consume())
+        await producer
         await reader
         self.predict()
         assert not self.register_errors, f"{len(self.register_errors)} register reads wrong, first: {self.register_errors[0]}"
@@ -939,6 +999,35 @@ class MixedTrafficTest(ReleaseTest):
                 self.stats[f"aborted_{sub.abort}"] += 1
             item.results.append(model.run(sub))
             self.env.scoreboard.expect([item])
+            self.log_job(item, record)
+        self.dump()
+
+    def log_job(self, item, record):
+        sub = item.submission
+        desc = sub.descriptor
+        code = item.code.name if item.code is not None else f"code {desc.code}"
+        seen = "no record" if record is None else job.STATUS_NAMES.get(record.status, record.status)
+        self.logger.info(f"job ring {sub.ring} index {sub.index} tag {desc.tag} op {desc.op} {code} rv {desc.rv} "
+                         f"E {desc.e_bits} ITER {desc.iter_limit} slot {desc.slot} combine {desc.combine} "
+                         f"abort {sub.abort} desc_error {sub.desc_error}: {seen}")
+
+    def dump(self):
+        """Writes every job's descriptor, input bytes and record, so a failing seed can be replayed on the model."""
+        records = {(record.ring, record.index, record.tag): record.pack().hex() for record in self.env.scoreboard.records}
+        entries = []
+        for item in self.posted_jobs:
+            sub = item.submission
+            desc = sub.descriptor
+            length = desc.e_bits if desc.op == job.DECODE else (job.info_bytes(item.code) if item.code else 0)
+            length = min(length, ratematch.MAX_E)
+            key = (sub.ring, sub.index, 0 if sub.desc_error else desc.tag)
+            entries.append({"ring": sub.ring, "index": sub.index, "descriptor": desc.pack().hex(),
+                            "input": bytes(self.env.memory.read(desc.in_addr, length)).hex(),
+                            "abort": sub.abort, "desc_error": sub.desc_error, "record": records.get(key)})
+        state = {"def_iter": self.def_iter, "codes": list(self.code_names), "jobs": entries,
+                 "read_errors": self.env.memory.read_errors, "write_errors": self.env.memory.write_errors}
+        with open("mixed_jobs.json", "w") as handle:
+            json.dump(state, handle)
 
 
 @pyuvm.test(timeout_time=40 * TIMEOUT_US, timeout_unit="us")
@@ -948,3 +1037,45 @@ class MixedTrafficLongTest(MixedTrafficTest):
     descriptors = 300
     ring_size_log2 = 4
     max_cycles = 12_000_000
+
+
+@pyuvm.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+class HarqCodeChangeTest(ReleaseTest):
+    """COMBINE and short NEW jobs on slots whose previous job used another code or a longer E."""
+
+    code_names = CODE_NAMES
+
+    async def one(self, name, slot, combine, e_bits=None, rv=0):
+        code = codes.load(name)
+        await self.post(0, [self.noisy_decode(name, 3.0, rv=rv, e_bits=e_bits or code.buf_len, slot=slot,
+                                              combine=combine, iter_limit=2)])
+        await self.wait_for_completions()
+        record = self.env.scoreboard.records[-1]
+        expected = self.env.scoreboard.groups[-1][0][0].results[0].record
+        same = record.without_phase() == expected.without_phase()
+        self.logger.info(f"{name} slot {slot} combine {combine} E {e_bits}: record weight {record.weight}, "
+                         f"model {expected.weight}: {'same' if same else 'DIFFERENT'}")
+
+    async def body(self):
+        # a longer code combined onto a shorter one
+        await self.one("n288_r23", 1, 0)
+        await self.one("n384_r56", 1, 1)
+        await self.one("n288_r23", 2, 0)
+        await self.one("n384_r56", 2, 1, e_bits=1470)
+
+        # the same code, with E shorter than the buffer
+        await self.one("n384_r56", 4, 0)
+        await self.one("n384_r56", 3, 0, e_bits=1470)
+        await self.one("n384_r56", 5, 0)
+        await self.one("n384_r56", 5, 1, e_bits=1470)
+        await self.one("n192_r12", 6, 0, e_bits=1082, rv=1)
+        await self.one("n192_r12", 6, 1, e_bits=1082, rv=1)
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class RandomStartTest(ReleaseTest):
+    """The first reset from the simulator's random start state, then one decode and the idle check."""
+
+    async def body(self):
+        await self.idle_check()
+

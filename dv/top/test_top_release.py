@@ -15,15 +15,18 @@ SEED = int(os.environ.get("KL_SEED", "1"))
 
 # cocotb rewrites asserts in every imported module by default, which breaks galois's compiled code
 REWRITE = {"COCOTB_REWRITE_ASSERTION_FILES": "release_tests.py top_tests.py env.py sequences.py axi_checker.py"}
+# unbuffered output keeps the log of a long run readable while it runs
+UNBUFFERED = {"PYTHONUNBUFFERED": "1"}
 
 pytestmark = pytest.mark.top
 
 
-def run(testcase, timeout_s=1200):
-    folder = testcase if SEED == 1 else f"{testcase}_seed{SEED}"
+def run(testcase, timeout_s=1200, seed=None):
+    seed = SEED if seed is None else seed
+    folder = testcase if seed == 1 else f"{testcase}_seed{seed}"
     return kl_sim.run_cocotb(
-        "klatovy_ldpc", SOURCES, "release_tests", HERE, BUILD / folder, seed=SEED,
-        testcase=testcase, timeout_s=timeout_s, extra_env=REWRITE,
+        "klatovy_ldpc", SOURCES, "release_tests", HERE, BUILD / folder, seed=seed,
+        testcase=testcase, timeout_s=timeout_s, extra_env={**REWRITE, **UNBUFFERED},
     )
 
 
@@ -54,3 +57,25 @@ def test_mixed_traffic():
 @pytest.mark.slow
 def test_mixed_traffic_long():
     run("MixedTrafficLongTest", timeout_s=7200)
+
+
+@pytest.mark.known_issue(
+    "a COMBINE onto a slot whose last NEW used a shorter code adds to slot positions that the NEW did not write, "
+    "which the specification leaves undefined and the model takes as 0"
+)
+def test_harq_code_change():
+    run("HarqCodeChangeTest")
+
+
+RANDOM_START_ISSUE = pytest.mark.known_issue(
+    "from this random start state, ready and valid outputs are 1 at the first clock edge that the checker samples "
+    "while rst_n is low, and RAM wrappers report out-of-range addresses at that edge"
+)
+
+
+# the seed sets the random start state of every register as well as the stimulus
+@pytest.mark.parametrize("seed", [2, pytest.param(3, marks=RANDOM_START_ISSUE), 4,
+                                  pytest.param(5, marks=RANDOM_START_ISSUE)])
+def test_random_start_state(seed):
+    run("RandomStartTest", seed=seed)
+
