@@ -257,7 +257,18 @@ an idle block that takes one more job at the end.
        outcome of each abort taken from its record's status and COMBINED
        bit. An abort issued after its job's output write began or its
        record was read must have no effect. SLOT_VALID equals the model's at
-       the end.
+       the end. A slot keeps one code for the whole run.
+   * - HarqCodeChangeTest
+     - A COMBINE of n384_r56 onto a slot whose NEW used n288_r23, with E
+       equal to and shorter than the buffer, then NEW and COMBINE of one
+       code with E shorter than the buffer.
+     - Records and outputs against the model, which takes the slot
+       positions that no NEW has written as 0.
+   * - RandomStartTest
+     - The first reset from the random start state of seeds 2 to 5, then one
+       decode.
+     - No ready or valid during reset, the decode against the model, and the
+       idle check.
 
 The random tests take their seed from ``KL_SEED`` (default 1), and a run
 with another seed writes to ``build/top/<test>_seed<N>``.
@@ -286,3 +297,6 @@ Not covered
 * The mixed traffic tests keep each HARQ slot on one ring, so the order of
   jobs on a slot is the ring order. Two rings on one slot are tested only in
   HarqTest.
+* The specification does not say what a slot holds beyond the buffer length
+  of its last NEW, so a COMBINE with a longer code than that NEW has no
+  defined result. HarqCodeChangeTest shows the difference from the model.
