@@ -750,7 +750,7 @@ class MixedTrafficTest(ReleaseTest):
     cpl_size_log2 = 5
     max_cycles = 1_500_000
     stall_cycles = 150_000
-    abort_chance = 0.12
+    abort_chance = 0.2
 
     async def configure(self):
         await super().configure()
@@ -867,7 +867,10 @@ class MixedTrafficTest(ReleaseTest):
                 if planted is not None:
                     item.submission.desc_error = True
                 elif self.env.model.check_descriptor(desc) is None and rng.random() < self.abort_chance:
-                    cocotb.start_soon(self.abort_later(desc.tag, int(rng.integers(0, 3000))))
+                    # most aborts wait for the descriptor read, the rest test that an unknown tag does nothing
+                    entry = state.base + job.DESC_BYTES * item.submission.index
+                    wait = bool(rng.random() < 0.75)
+                    cocotb.start_soon(self.abort_later(desc.tag, int(rng.integers(0, 2500)), entry, wait))
             if rng.random() < 0.05:
                 cocotb.start_soon(self.abort_later(0xF000 + int(rng.integers(0x1000)), 0))
             if rng.random() < 0.1:
@@ -876,12 +879,22 @@ class MixedTrafficTest(ReleaseTest):
             await ClockCycles(self.env.dut.clk, int(rng.integers(0, 400)))
         self.producer_done = True
 
-    async def abort_later(self, tag, delay):
+    def entry_reads(self, entry, since):
+        return [cycle for arid, address, beats, cycle in self.ar_log
+                if arid == ID_DESC and address <= entry < address + 16 * beats and cycle >= since]
+
+    async def abort_later(self, tag, delay, entry=None, wait=False):
+        posted = self.env.cycles.now
+        while wait and not self.entry_reads(entry, posted):
+            await ClockCycles(self.env.dut.clk, 10)
         await ClockCycles(self.env.dut.clk, delay)
         seen = {record.tag for record in self.env.scoreboard.records}
         start = self.env.cycles.now
         await AbortSeq(self.env, tag).run()
-        self.aborts[tag] = {"start": start, "record_seen": tag in seen}
+        self.aborts[tag] = {"posted": posted, "entry": entry, "start": start, "end": self.env.cycles.now,
+                            "record_seen": tag in seen}
+        self.logger.info(f"abort of tag {tag} written at cycles {start} to {self.env.cycles.now}, "
+                         f"record {'already' if tag in seen else 'not yet'} read")
         self.stats["abort"] += 1
 
     async def read_registers(self):
@@ -992,6 +1005,9 @@ class MixedTrafficTest(ReleaseTest):
                 unload = self.unload_cycles.get(desc.tag)
                 if unload is not None and unload < abort["start"]:
                     self.env.scoreboard.error(f"tag {desc.tag} ABORTED by an abort issued after its output write began")
+                reads = self.entry_reads(abort["entry"], abort["posted"])
+                if not reads or abort["end"] < reads[0]:
+                    self.env.scoreboard.error(f"tag {desc.tag} ABORTED by an abort written before its descriptor was read")
                 if desc.op == job.ENCODE:
                     sub.abort = job.ABORT_QUEUED
                 else:
@@ -1000,7 +1016,20 @@ class MixedTrafficTest(ReleaseTest):
             item.results.append(model.run(sub))
             self.env.scoreboard.expect([item])
             self.log_job(item, record)
+            if abort is not None:
+                self.log_abort(item, abort)
         self.dump()
+
+    def log_abort(self, item, abort):
+        """Logs where an abort landed against the port events of its job."""
+        sub = item.submission
+        unload = self.unload_cycles.get(sub.descriptor.tag)
+        reads = self.entry_reads(abort["entry"], abort["posted"])
+        fetches = [cycle for arid, address, beats, cycle in self.ar_log
+                   if arid != ID_DESC and address <= sub.descriptor.in_addr < address + 16 * beats]
+        self.logger.info(f"abort of tag {sub.descriptor.tag} at {abort['start']}: descriptor read at "
+                         f"{reads[0] if reads else None}, input read at {fetches[0] if fetches else None}, "
+                         f"output write at {unload}")
 
     def log_job(self, item, record):
         sub = item.submission
