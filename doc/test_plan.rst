@@ -250,14 +250,16 @@ an idle block that takes one more job at the end.
      - Four rings of decodes on the four codes (punctured and shortened
        included) with random E, RV and ITER, NEW and COMBINE on three slots
        per ring, encodes, bad descriptors, descriptor read errors, SLVERR and
-       DECERR on inputs, output write errors, aborts at random times and of
+       DECERR on inputs, output write errors, aborts up to 2,500 cycles
+       after the descriptor read (a quarter of them before it) and of
        unknown tags, and random latency, slow buffers, backpressure and
        register reads.
      - Every record and output against the model in post order, with the
        outcome of each abort taken from its record's status and COMBINED
-       bit. An abort issued after its job's output write began or its
-       record was read must have no effect. SLOT_VALID equals the model's at
-       the end. A slot keeps one code for the whole run.
+       bit. An abort written before its job's descriptor read, after its
+       output write began or after its record was read must have no
+       effect. SLOT_VALID equals the model's at the end. A slot keeps one
+       code for the whole run.
    * - HarqCodeChangeTest
      - A COMBINE of n384_r56 onto a slot whose NEW used n288_r23, with E
        equal to and shorter than the buffer, then NEW and COMBINE of one
