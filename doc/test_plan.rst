@@ -215,6 +215,11 @@ an idle block that takes one more job at the end.
        the normal result. An encode must complete normally from its input AR
        on, the others from their record's AW on. The decode sweep must reach
        both outcomes, and the later job with the same tag runs normally.
+       Because the decoder's end moves by a few cycles from run to run, the
+       aborts after a boundary are counted from the boundary's own port
+       event, and a sweep aims again (up to 16 times) until an abort lands in
+       the cycle of the record's AW. The encoder's record moves by several
+       cycles, so that sweep is not required to hit it exactly.
    * - RingHeadRaceTest
      - A 4-entry ring whose descriptor reads take 30 extra cycles. RING_HEAD
        is written again from 4 cycles before to 45 cycles after the read of
