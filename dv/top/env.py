@@ -307,7 +307,9 @@ class KlEnv(uvm_env):
                 seed = int(self.rng.integers(1 << 32))
                 channel.set_pause_generator(random_pause(random.Random(seed), probability))
             else:
+                # the channel keeps its last pause state once the generator is gone
                 channel.clear_pause_generator()
+                channel.pause = False
 
     async def start(self):
         # reset falls before the first clock edge, so no port is sampled while still unknown

@@ -68,8 +68,9 @@ def test_harq_code_change():
 
 
 RANDOM_START_ISSUE = pytest.mark.known_issue(
-    "from this random start state, ready and valid outputs are 1 at the first clock edge that the checker samples "
-    "while rst_n is low, and the design's assertions fire at that edge"
+    "from this random start state the synchronized reset already starts low, so no falling edge reaches the "
+    "registers and they keep their random values up to the first rising clock edge, where the checker sees ready "
+    "and valid outputs at 1 while rst_n is low (an asynchronous clear acts on the level in silicon)"
 )
 
 
