@@ -27,10 +27,9 @@ data over a 128-bit AXI4 manager. Software programs it over AXI4-Lite.
 
 This is release 1.0 of Klatovy-LDPC. It has every feature that the
 requirements list, and no known data corruption or hang. The whole top meets
-450 MHz at the slow corner in synthesis. It does not yet pass every layout
-check of a release: some units have not been laid out from the release RTL,
-and one misses hold when laid out alone. These and the other open points are
-listed under Known issues.
+450 MHz at the slow corner in synthesis, and it is laid out unit by unit. One
+unit, kl_layer_mem, misses setup and hold by a few tens of picoseconds when
+laid out alone, and is listed under Known issues with the other open points.
 
 ## Features
 
@@ -49,6 +48,7 @@ Each feature is shown by the tests named beside it. Unit tests are in
 | AXI4 manager with unaligned starts and lengths, 4 KB splits and per-job error reporting | kl_dma tests, top `ReadErrorTest`, `DescriptorErrorTest`, `BadDescriptorTest`, `CompletionOrderTest` |
 | Reset in mid-traffic and an access in the first cycle after it | top `ResetTest`, kl_sync_reset test |
 | ASAP7 macro RAMs behind the RAM wrappers | kl_ram_sp and kl_ram_1r1w tests, kl_decoder and top tests with `KL_ASAP7_MACROS` |
+| Races at the ports (abort against a completion record, RING_HEAD during a descriptor read, W1C against a hardware set, a full completion ring) and randomized mixed traffic checked against the model | top `AbortRaceTest`, `RingHeadRaceTest`, `IrqClearRaceTest`, `CompletionFullTest`, `QuiesceResetTest`, `MixedTrafficTest`, `MixedTrafficLongTest` |
 
 The design is described in `doc/design.rst`, the ports, registers and memory
 formats in `doc/interface.rst`, the review findings in
