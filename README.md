@@ -121,42 +121,48 @@ figures.
 | Mutants, 30 deliberate one-line test bugs | every row killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent with eqy from reset, none waived | `make mutants` (proofs by `python3 dv/mutants/equiv.py MNN`) |
 | Whole top, worst setup slack at the slow corner, ideal clock | 0 ps or more | +28.3 ps (1,109,010 cells, 254,435 registers, 481 macros, 223,636 um²), no endpoint below zero | `make synth` |
 | Units alone, worst setup slack at the slow corner | 0 ps or more | kl_jobq +284.2, kl_dma +226.2, kl_ratematch +178.3, kl_cnp +647.6, kl_vnu +744.4, kl_decoder +47.9 ps; kl_ecn +784 ps from an earlier run on the same kl_ecn RTL | `make synth-<unit>` |
-| Units laid out (syn/README.rst) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 17 units routed with no unrouted net and no DRC violation; kl_layer_front misses hold by 31.1 ps at BC; see Known issues for what is missing | `make pnr PNR_UNIT=<unit>`, `make pnr-report` |
-| Routed netlists against their RTL | equivalent | equivalent for 11 of those layouts, and for kl_regs, kl_layer_jobs, kl_layer_out and kl_layer_syn once laid out again with in-range RAM reads; kl_ratematch and kl_layer_front get no answer | `make pnr-equiv PNR_UNIT=<unit>` |
+| Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | 20 units: every net routed, no DRC violation and delays on every port in all; 19 with no negative slack; kl_layer_mem −27.1 ps setup at WC and −25.0 ps hold at BC | `make pnr PNR_UNIT=<unit>`, `make pnr-report` |
+| Routed netlists against their RTL | equivalent | all 20 equivalent | `make pnr-equiv PNR_UNIT=<unit>`, `make pnr-report` |
 | Synthesized top in the simulator: one n192_r12 decode, and reset from X | decode equal to the model, every control output known after reset | both pass on the release netlist (the decode in about 15 minutes) | `make gate-sim`, `make gate-reset` |
 | `.ci/run` on a clean clone | about an hour on 2 cores | 23 minutes on 8 cores and about 96 minutes of CPU time, so about 50 minutes on 2 cores (estimated, not run on 2 cores) | `.ci/run` |
 
 ## Known issues
 
-- Not every unit is laid out from the release RTL. kl_layer_back,
-  kl_layer_mem and kl_layer_sched have not been laid out. kl_layer_front
-  misses hold by 31.1 ps at the fast corner when laid out alone (every failing
-  endpoint starts at an input port), after two attempts. kl_dma routes clean
-  on its second layout, which needed a lower utilization and a hold margin
-  on the command line (syn/README.rst). kl_jobq,
-  kl_ratematch, kl_unload, kl_cnp_proc, kl_cnp_sched, kl_vnu_msg and
-  kl_vnu_dec were laid out with an earlier hold repair and before `rst_n` had
-  input delays, and kl_jobq, kl_regs and the kl_layer units changed after
-  their layouts. The whole top is laid out unit by unit because it has about
-  1.1 million cells.
-- The routed netlist of kl_ratematch gets no answer from the equivalence
-  check, because its layout predates the RAM wrapper's in-range reads. The
-  same held for kl_regs and the kl_layer units, which were proved equal once
-  laid out again from the fixed RTL.
-- The whole top's synthesis margin is small (+28.3 ps in the decoder's job
-  table, +36.2 ps in the AXI4 manager) and has moved by over 100 ps between
-  runs of nearly the same RTL, so a change anywhere can bring a miss back
-  (syn/README.rst).
+- kl_layer_mem, laid out whole, misses setup at the slow corner by 27.1 ps
+  and hold at the fast corner by 25.0 ps, at six macro address and
+  write-data pins driven straight from its input ports, after two attempts
+  (syn/README.rst). The hold padding for the ports' 20 ps minimum input
+  delay, against about 470 ps of clock latency at its macros, uses up the
+  slow corner's setup margin. Every other unit meets every layout target. The
+  units are laid out alone, because the top has about 1.1 million cells.
+- The whole top's synthesis margin is small (+55.9 ps in a write port of the
+  AXI4 manager) and has moved by over 100 ps between runs of nearly the same
+  RTL, so a change anywhere can bring a miss back (syn/README.rst).
 - Proofs are bounded for kl_jobq (8, 11 and 15 cycles, one whole decode job
-  at the smallest size), the kl_dma streams (10 cycles, which reaches one
-  single-beat read but not the order of two requests), the kl_unload streams
-  and one soft-buffer job. The CNP scheduler's output proof holds by
-  induction for rows of weight 3 only, and heavier rows are checked in the
-  simulator (formal/README.rst).
+  at the smallest size, with the descriptor fetch cut off, so the FLUSH
+  timing is checked in the simulator only), the kl_dma streams (10 cycles,
+  which reaches one single-beat read but not the order of two requests), the
+  kl_unload streams and one soft-buffer job. The CNP scheduler's output proof
+  holds by induction for rows of weight 3 to 12 at the proof build's lead of
+  2 cycles, and the leads of 32 and 33 are checked in the simulator. Its
+  input and ECN-unit checks are bounded at 55 cycles with rows of weight 3
+  (formal/README.rst).
 - `make mutants` checks that the six equivalent rows' lines are still in
   place but does not run their eqy proofs again, which take 1.5 to 7 minutes
   each (`python3 dv/mutants/equiv.py MNN`). M15's proof compares the rate
   matcher's fetched status only while its valid is high, which is how the soft
   buffer reads it.
+- A ring that has finished a FLUSH and then gets a descriptor read error on a
+  read inside the flushed range restarts its fetch after that descriptor once
+  software re-enables it, and the descriptors read again then run normally
+  instead of completing FLUSHED. This was found by reasoning and is not
+  tested.
+- From the random start states of seeds 3 and 5 (2 to 5 on Verilator), the
+  top-level `RandomStartTest` fails. There the synchronized reset already
+  starts low, so no falling edge reaches the registers, and they keep their
+  random values until the first rising clock edge, where the checker sees
+  ready and valid outputs at 1 while `rst_n` is low. In silicon an
+  asynchronous clear acts on its level. Seed 1, which the other tests use,
+  passes.
 - Verilator 5.052 computes `128'(word >> n)` wrongly when `word` is a packed
   two-dimensional array. kl_ratematch_rx uses a flat vector to avoid it.
