@@ -2,7 +2,8 @@
 // VNs, six staging words. After a good fetch we copy (NEW) or add (COMBINE) the
 // staging buffer into the slot one word at a time. Then each 16-VN word of the
 // LLR context is taken from two slot words, turned past the punctured VNs (and,
-// in parity columns, the shortened ones).
+// in parity columns, the shortened ones). After reset we first write zeros to
+// every slot word, one a cycle, and take no job until that is done.
 module kl_ratematch_softbuf
   import kl_pkg::*;
 #(
@@ -55,6 +56,7 @@ module kl_ratematch_softbuf
   typedef logic signed [LLR_BITS:0] sum_t;
 
   typedef enum logic [2:0] {
+    CLEAR,
     IDLE,
     SETUP,
     COMBINE,
@@ -79,6 +81,9 @@ module kl_ratematch_softbuf
   vn_t info_end_q;
   vn_t short_end_q;
   logic [SlotWordBits:0] slot_words_q;
+  logic [SlotWordBits-1:0] last_word_q;
+  logic [LaneBits-1:0] tail_q;
+  logic [PartBits+LaneBits-1:0] tail_llrs_q;
   logic merge_q;
   logic [RamAddrBits-1:0] base_q;
 
@@ -125,6 +130,8 @@ module kl_ratematch_softbuf
   logic ram_en;
   logic ram_we;
   logic [RamAddrBits-1:0] ram_addr;
+  logic [Width-1:0] ram_wdata;
+  logic clearing;
 
   logic accept;
   logic abort_hit;
@@ -145,7 +152,10 @@ module kl_ratematch_softbuf
   end
 
   vn_t info_end;
+  vn_t buf_vns;
+
   assign info_end = (vn_t'(code_q.nb) - vn_t'(code_q.mb)) * vn_t'(code_q.z);
+  assign buf_vns = vn_t'(code_q.nb) * vn_t'(code_q.z) - vn_t'(code_q.punct) - vn_t'(code_q.shorten);
 
   // combine
   logic read_last;
@@ -153,6 +163,8 @@ module kl_ratematch_softbuf
   logic [2**PartBits-1:0][PartWidth-1:0] old_parts;
   logic [PartWidth-1:0] old_part;
   logic [PartWidth-1:0] new_part;
+  logic read_old;
+  logic [LANES-1:0] keep_old;
 
   assign read_last = stage_word_q == StageWordBits'(Parts * int'(slot_words_q) - 1);
   assign combine_done = state_q == COMBINE && !reading_q && !part_valid_q && !assembled_full_q;
@@ -163,6 +175,18 @@ module kl_ratematch_softbuf
   assign old_parts = (2 ** PartBits * PartWidth)'(ram_rdata);
   assign old_part = old_parts[part_index_q];
 
+  // A NEW whose buffer ends inside a slot word reads that word as well and keeps
+  // its lanes past the end. The staging buffer holds zeros there, and those
+  // positions must keep what earlier jobs wrote.
+  assign read_old = merge_q || (slot_word_q == last_word_q && tail_q != '0);
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      keep_old[lane] = part_word_q == last_word_q && tail_q != '0
+          && {part_index_q, LaneBits'(lane)} >= tail_llrs_q;
+    end
+  end
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_add
     kl_llr_t old_llr;
     sum_t sum;
@@ -171,7 +195,9 @@ module kl_ratematch_softbuf
     assign sum = sum_t'(old_llr) + sum_t'(stage_rd_llr[lane]);
 
     always_comb begin
-      if (!merge_q) begin
+      if (keep_old[lane]) begin
+        new_part[lane*LLR_BITS+:LLR_BITS] = old_llr;
+      end else if (!merge_q) begin
         new_part[lane*LLR_BITS+:LLR_BITS] = stage_rd_llr[lane];
       end else if (sum > sum_t'(LLR_MAX)) begin
         new_part[lane*LLR_BITS+:LLR_BITS] = kl_llr_t'(LLR_MAX);
@@ -212,17 +238,24 @@ module kl_ratematch_softbuf
   // Every address comes straight from a register, because it fans out to all the macros.
   logic prepare;
 
-  assign prepare = state_q == CONTEXT && !prepared_all_q && (!group_valid_q || second_read_q);
+  assign prepare   = state_q == CONTEXT && !prepared_all_q && (!group_valid_q || second_read_q);
+
+  // the clear walks the RAM with the combine address register
+  assign clearing  = state_q == CLEAR;
+  assign ram_wdata = clearing ? '0 : assembled_q;
 
   always_comb begin
     ram_en   = 1'b0;
     ram_we   = 1'b0;
     ram_addr = slot_addr_q;
-    if (state_q == COMBINE && assembled_full_q) begin
+    if (clearing) begin
+      ram_en = 1'b1;
+      ram_we = 1'b1;
+    end else if (state_q == COMBINE && assembled_full_q) begin
       ram_en   = 1'b1;
       ram_we   = 1'b1;
       ram_addr = assembled_addr_q;
-    end else if (state_q == COMBINE && reading_q && part_q == '0 && merge_q) begin
+    end else if (state_q == COMBINE && reading_q && part_q == '0 && read_old) begin
       ram_en = 1'b1;
     end else if (state_q == CONTEXT && group_valid_q) begin
       ram_en   = 1'b1;
@@ -239,7 +272,7 @@ module kl_ratematch_softbuf
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),
-      .wdata(assembled_q),
+      .wdata(ram_wdata),
       .rdata(ram_rdata)
   );
 
@@ -278,7 +311,7 @@ module kl_ratematch_softbuf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= IDLE;
+      state_q <= CLEAR;
       job_q <= '0;
       status_q <= KL_ST_OK;
       aborted_q <= 1'b0;
@@ -291,6 +324,9 @@ module kl_ratematch_softbuf
       info_end_q <= '0;
       short_end_q <= '0;
       slot_words_q <= '0;
+      last_word_q <= '0;
+      tail_q <= '0;
+      tail_llrs_q <= '0;
       merge_q <= 1'b0;
       base_q <= '0;
       reading_q <= 1'b0;
@@ -353,6 +389,12 @@ module kl_ratematch_softbuf
       ctx_valid_q <= turn_valid_q;
 
       case (state_q)
+        CLEAR: begin
+          slot_addr_q <= slot_addr_q + 1'b1;
+          if (slot_addr_q == RamAddrBits'(RamWords - 1)) begin
+            state_q <= IDLE;
+          end
+        end
         IDLE: begin
           if (accept) begin
             job_q <= job;
@@ -377,8 +419,10 @@ module kl_ratematch_softbuf
           shorten_q <= vn_t'(code_q.shorten);
           info_end_q <= info_end;
           short_end_q <= info_end - vn_t'(code_q.shorten);
-          slot_words_q <= (SlotWordBits + 1)'((vn_t'(code_q.nb) * vn_t'(code_q.z) - vn_t'(code_q.punct)
-              - vn_t'(code_q.shorten) + vn_t'(LANES - 1)) >> LaneBits);
+          slot_words_q <= (SlotWordBits + 1)'((buf_vns + vn_t'(LANES - 1)) >> LaneBits);
+          last_word_q <= SlotWordBits'((buf_vns - 1'b1) >> LaneBits);
+          tail_q <= LaneBits'(buf_vns);
+          tail_llrs_q <= (PartBits + LaneBits)'(GF_BITS) * (PartBits + LaneBits)'(LaneBits'(buf_vns));
           merge_q <= job_q.combine && slot_valid_q[job_q.slot];
           base_q <= RamAddrBits'(job_q.slot) * RamAddrBits'(SlotWords);
           slot_addr_q <= RamAddrBits'(job_q.slot) * RamAddrBits'(SlotWords);
@@ -482,8 +526,12 @@ module kl_ratematch_softbuf
   else $error("kl_ratematch_softbuf: response changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == COMBINE && assembled_full_q |-> !(reading_q && part_q == '0 && merge_q))
+      state_q == COMBINE && assembled_full_q |-> !(reading_q && part_q == '0 && read_old))
   else $error("kl_ratematch_softbuf: slot read and write in the same cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clearing |-> ram_we && ram_wdata == '0 && !job_ready)
+  else $error("kl_ratematch_softbuf: slot clear without a zero write or with a job let in");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       part_valid_q |-> {1'b0, part_index_q} < (PartBits + 1)'(Parts))
