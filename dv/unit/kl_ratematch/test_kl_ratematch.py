@@ -520,6 +520,39 @@ async def last_slot_end(dut):
         bench.check(max(reads) == last_word, f"last soft buffer word read is {max(reads)}, expected {last_word}")
     bench.report()
 
+@cocotb.test(timeout_time=1_000_000 * CLK_NS, timeout_unit="ns")
+async def combine_after_reset(dut):
+    """Right after reset, a COMBINE of a longer buffer adds onto zeros past the end of a shorter NEW."""
+    rng = random.Random(seed() + 9)
+    table = code_set()
+    bench = Bench(dut, rng, table)
+    await bench.start()
+
+    # n288_r23 then n384_r56, and the two variants whose L is not a multiple of 16
+    plan = [(1, 0, 7), (3, 1, 7), (4, 0, 12), (5, 1, 12), (1, 0, 31), (5, 1, 31)]
+    for number, (code_index, combine, slot) in enumerate(plan):
+        code = table[code_index]
+        job = make_job(bench, number, code_index, number % 4, slot, combine, number % 3, code.buf_len)
+        await bench.run_load(job)
+    bench.report()
+
+
+@cocotb.test(timeout_time=1_000_000 * CLK_NS, timeout_unit="ns")
+async def new_keeps_tail(dut):
+    """A short NEW leaves the rest of its slot as earlier jobs wrote it, which a longer COMBINE then adds onto."""
+    rng = random.Random(seed() + 10)
+    table = code_set()
+    bench = Bench(dut, rng, table)
+    await bench.start()
+
+    plan = [(3, 0), (1, 0), (3, 1), (5, 0), (4, 0), (5, 1)]
+    for number, (code_index, combine) in enumerate(plan):
+        code = table[code_index]
+        job = make_job(bench, number, code_index, number % 4, 9, combine, number % 3, code.buf_len, low=10, high=31)
+        await bench.run_load(job)
+    bench.report()
+
+
 # transmit path
 class Transmit:
     def __init__(self, bench):
