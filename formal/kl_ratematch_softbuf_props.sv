@@ -3,7 +3,8 @@ module kl_ratematch_softbuf_props
   import kl_pkg::*;
 #(
     localparam int unsigned SlotWords = MAX_N / LANES,
-    localparam int unsigned RamAddrBits = $clog2(HARQ_SLOTS * SlotWords)
+    localparam int unsigned RamWords = HARQ_SLOTS * SlotWords,
+    localparam int unsigned RamAddrBits = $clog2(RamWords)
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -17,7 +18,8 @@ module kl_ratematch_softbuf_props
     input logic                            load_rsp_valid,
     input logic                            load_rsp_ready,
     input logic                            ram_we,
-    input logic         [RamAddrBits-1:0]  ram_addr
+    input logic         [RamAddrBits-1:0]  ram_addr,
+    input logic                            clearing
 );
 
   // job in the stage, from its accept to its response
@@ -59,6 +61,25 @@ module kl_ratematch_softbuf_props
     end
   end
 
+  // every slot word written, in address order, before the first job
+  // The zero data is left to the simulator's assertion in the RTL, because
+  // checking it here would pull the whole slot RAM into the proof.
+  logic [RamAddrBits:0] cleared_q;
+  logic clear_ok;
+  logic clear_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cleared_q <= '0;
+    end else if (clearing && cleared_q < (RamAddrBits + 1)'(RamWords)) begin
+      cleared_q <= cleared_q + 1'b1;
+    end
+  end
+
+  assign clear_ok = ram_we && {1'b0, ram_addr} == cleared_q && !busy_q
+      && cleared_q < (RamAddrBits + 1)'(RamWords);
+  assign clear_done = cleared_q == (RamAddrBits + 1)'(RamWords) && !clearing;
+
   // a slot write lands in the slot of a job whose fetch succeeded
   logic [RamAddrBits-1:0] slot_base;
   logic write_ok;
@@ -95,7 +116,9 @@ module kl_ratematch_softbuf_props
   env_code: assume property (@(posedge clk) disable iff (!rst_n)
       !(job_valid && job_status == KL_ST_OK) || code_ok);
 
-  sb_write_slot: assert property (@(posedge clk) disable iff (!rst_n) !ram_we || write_ok);
+  sb_clear: assert property (@(posedge clk) disable iff (!rst_n) !clearing || clear_ok);
+  sb_clear_first: assert property (@(posedge clk) disable iff (!rst_n) !accept || clear_done);
+  sb_write_slot: assert property (@(posedge clk) disable iff (!rst_n) !ram_we || clearing || write_ok);
   sb_valid_rise: assert property (@(posedge clk) disable iff (!rst_n) valid_ok);
   sb_response: assert property (@(posedge clk) disable iff (!rst_n) !rsp_fire || rsp_ok);
   sb_accept: assert property (@(posedge clk) disable iff (!rst_n) !accept || !busy_q || rsp_fire);
@@ -105,7 +128,13 @@ module kl_ratematch_softbuf_props
       job_valid && job_status == KL_ST_OK |-> code_ok)
   else $error("kl_ratematch_softbuf_props: job %0d uses a code that would fail its commit", job.job);
 
-  sb_write_slot: assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> write_ok)
+  sb_clear: assert property (@(posedge clk) disable iff (!rst_n) clearing |-> clear_ok)
+  else $error("kl_ratematch_softbuf_props: clear wrote word %0d out of order", ram_addr);
+
+  sb_clear_first: assert property (@(posedge clk) disable iff (!rst_n) accept |-> clear_done)
+  else $error("kl_ratematch_softbuf_props: job accepted before every slot word was cleared");
+
+  sb_write_slot: assert property (@(posedge clk) disable iff (!rst_n) ram_we && !clearing |-> write_ok)
   else $error("kl_ratematch_softbuf_props: slot word %0d written outside the slot of a good fetch", ram_addr);
 
   sb_valid_rise: assert property (@(posedge clk) disable iff (!rst_n) rose != '0 |-> valid_ok)

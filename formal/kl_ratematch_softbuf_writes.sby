@@ -1,7 +1,7 @@
-# Bounded proof, 40 cycles from reset, of the slot writes and responses of kl_ratematch_softbuf
+# Bounded proof of the slot writes and responses of kl_ratematch_softbuf, 40 cycles past the 768 of the slot clear
 [options]
 mode bmc
-depth 40
+depth 808
 timeout 300
 
 [engines]
