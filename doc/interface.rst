@@ -63,10 +63,13 @@ Reset
 
 ``rst_n`` resets every control register and state machine. After reset the
 rings are disabled, every code and every HARQ slot is invalid, and no job is
-in the block. Memory contents are never relied on. While ``rst_n`` is low and
-for two cycles after it rises the block asserts no ``ready`` or ``valid`` on
-any port, so a transfer offered in the first cycle after reset waits and is
-then accepted normally. The registers then read their reset values.
+in the block. Every LLR of every HARQ slot is then 0, because the block writes
+zeros into the slots itself in the first 768 cycles after ``rst_n`` rises. A
+decode job that is ready to combine in that time waits for it. Other memory
+contents are never relied on. While ``rst_n`` is low and for two cycles after
+it rises the block asserts no ``ready`` or ``valid`` on any port, so a
+transfer offered in the first cycle after reset waits and is then accepted
+normally. The registers then read their reset values.
 
 An AXI manager cannot drop bursts that a memory has accepted, so ``rst_n``
 must reset the block's AXI peers with it. Software that wants to reset the
@@ -288,10 +291,12 @@ A decode job needs a free LLR context and a HARQ slot that no other job
 holds. If its slot is held, its ring waits at its head and the other rings go
 on. The LLRs are fetched and de-rate-matched into a staging buffer. Only after
 the whole fetch has succeeded is the staging buffer copied (NEW) or added
-(COMBINE) into the slot. The slot is released when that ends, and the job
-then waits for one of the two decoder slots. After decoding, the information
-symbols are copied to the output buffer, the context is freed, the bytes are
-written and then the completion record. An encode job needs the encoder.
+(COMBINE) into the slot. Either writes only the first L positions of the slot,
+and the positions past L keep what earlier jobs left there. The slot is
+released when that ends, and the job then waits for one of the two decoder
+slots. After decoding, the information symbols are copied to the output
+buffer, the context is freed, the bytes are written and then the completion
+record. An encode job needs the encoder.
 
 Every descriptor produces exactly one completion record, in completion order,
 which is not submission order. A job takes DEF_ITER and CNP_OFFSET as they are
@@ -320,6 +325,9 @@ NEW job that releases its slot without combining      Clears the slot's valid bi
 (read error or abort during its fetch)                acts as NEW
 NEW job aborted while waiting for its slot            Takes its turn for the slot, clears its valid bit,
                                                       and completes ABORTED
+COMBINE with a longer buffer than the slot's NEW      Adds onto what earlier jobs left past the NEW's
+                                                      length, which is 0 where no job has written since
+                                                      reset
 Descriptor read error                                 Completes DESC_ERR with RING and INDEX, sets
                                                       IRQ_STATUS.DESC_ERR and clears that ring's ENABLE,
                                                       so nothing behind it runs until software re-enables
