@@ -59,10 +59,6 @@ def test_mixed_traffic_long():
     run("MixedTrafficLongTest", timeout_s=7200)
 
 
-@pytest.mark.known_issue(
-    "a COMBINE onto a slot whose last NEW used a shorter code adds to slot positions that the NEW did not write, "
-    "which the specification leaves undefined and the model takes as 0"
-)
 def test_harq_code_change():
     run("HarqCodeChangeTest")
 
