@@ -281,6 +281,10 @@ The commit stage owns the HARQ slots. A slot word holds the 96 LLRs of 16
 buffer VNs, so a slot is 24 words and the 32 slots are one single-port RAM.
 After a good fetch the stage reads the six staging words of each slot word,
 adds the old slot word on a COMBINE of a valid slot, and writes the word back.
+After reset the stage writes zeros to all 768 slot words, one a cycle, before
+it takes its first job, because the model starts every slot at 0. A NEW whose
+buffer ends inside a slot word also reads that word and keeps the LLRs past
+the end, which hold what earlier jobs left there.
 The read of slot word k and the write of word k - 1 fall in different cycles
 of the six, so one port is enough. The slot is then valid, and we write the
 decoder's LLR context one block column word (16 VNs) at a time. VN v sits at

@@ -304,6 +304,3 @@ Not covered
 * The mixed traffic tests keep each HARQ slot on one ring, so the order of
   jobs on a slot is the ring order. Two rings on one slot are tested only in
   HarqTest.
-* The specification does not say what a slot holds beyond the buffer length
-  of its last NEW, so a COMBINE with a longer code than that NEW has no
-  defined result. HarqCodeChangeTest shows the difference from the model.

@@ -120,7 +120,7 @@ figures.
 | Proofs (formal/README.rst) | every job decided | 15 of 15 pass: 7 unbounded, 8 bounded at 8 to 55 cycles | `make formal` |
 | Mutants, 30 deliberate one-line test bugs | every row killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent with eqy from reset, none waived | `make mutants` (proofs by `python3 dv/mutants/equiv.py MNN`) |
 | Whole top, worst setup slack at the slow corner, ideal clock | 0 ps or more | +28.3 ps (1,109,010 cells, 254,435 registers, 481 macros, 223,636 um²), no endpoint below zero | `make synth` |
-| Units alone, worst setup slack at the slow corner | 0 ps or more | kl_jobq +284.2, kl_dma +226.2, kl_ratematch +178.3, kl_cnp +647.6, kl_vnu +744.4, kl_decoder +47.9 ps; kl_ecn +784 ps from an earlier run on the same kl_ecn RTL | `make synth-<unit>` |
+| Units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | all 20 units met, the least margin kl_layer_front +23.3, kl_ratematch +26.1, kl_layer_back +31.7 and kl_regs +35.8 ps, the rest +93.9 ps or more | `make synth-<unit>` (run by `make pnr`) |
 | Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | 20 units: every net routed, no DRC violation and delays on every port in all; 19 with no negative slack; kl_layer_mem −27.1 ps setup at WC and −25.0 ps hold at BC | `make pnr PNR_UNIT=<unit>`, `make pnr-report` |
 | Routed netlists against their RTL | equivalent | all 20 equivalent | `make pnr-equiv PNR_UNIT=<unit>`, `make pnr-report` |
 | Synthesized top in the simulator: one n192_r12 decode, and reset from X | decode equal to the model, every control output known after reset | both pass on the release netlist (the decode in about 15 minutes) | `make gate-sim`, `make gate-reset` |
