@@ -111,8 +111,8 @@ figures.
 | Decoder core, n192_r12 at 6 iterations, two frames in flight | 3,600 cycles per frame | 2,352 cycles per frame | `make test` (kl_decoder rate testbench) |
 | Decoder core, n384_r56 (Z = 16, row weight 12) at 6 iterations | none given | 5,728 cycles per frame (CNP input floor 4,608) | `make test` (kl_decoder rate testbench) |
 | CNP input rate for rows of weight 12 | one row every 192 cycles | one every 192 cycles | `make test` (kl_cnp `test_kl_cnp_weight12_every_192`) |
-| Top level, n192_r12 at 6 iterations, back-to-back stream, 200-cycle memory read latency, load and unload overlapped | 3,600 cycles per frame | 2,266 cycles per frame (about 114 Mb/s at 450 MHz), on the same commit as the acceptance run | `make test-slow` (top-level `ThroughputTest`) |
-| Acceptance, 200 frames across the four test codes and four Eb/N0 points each | output bits, iteration counts and syndrome weights equal to the model's | all 200 equal, on the commit before the last job queue change (the ring room) | `make test-slow` (top-level `AcceptanceTest`) |
+| Top level, n192_r12 at 6 iterations, back-to-back stream, 200-cycle memory read latency, load and unload overlapped | 3,600 cycles per frame | 2,266 cycles per frame (about 114 Mb/s at 450 MHz) | `make test-slow` (top-level `ThroughputTest`) |
+| Acceptance, 200 frames across the four test codes and four Eb/N0 points each | output bits, iteration counts and syndrome weights equal to the model's | all 200 equal; the 300-descriptor mixed traffic run also equal, 301 of 301 jobs | `make test-slow` (top-level `AcceptanceTest`, `MixedTrafficLongTest`) |
 | Fixed-point model against the float FFT-domain sum-product, n192_r12, FER 1e-2, 2,000 frames a point, 30 iterations | within 0.25 dB | 0.148 dB (1.898 against 1.750 dB, offset 3), from an earlier run on the same model | `make accuracy` |
 | HARQ, n192_r12, 300 model frames at 1.5 dB per version | combined at least as good as either version | 300 combined, 209 and 215 alone, from an earlier run on the same model | `make accuracy` |
 | Line and branch coverage of `rtl/`, whole suite merged | 90 % each | 96.5 % of lines, 96.9 % of branches, no exclusions | `make coverage` |
@@ -123,7 +123,7 @@ figures.
 | Units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | all 20 units met, the least margin kl_layer_front +23.3, kl_ratematch +26.1, kl_layer_back +31.7 and kl_regs +35.8 ps, the rest +93.9 ps or more | `make synth-<unit>` (run by `make pnr`) |
 | Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | 20 units: every net routed, no DRC violation and delays on every port in all; 19 with no negative slack; kl_layer_mem −27.1 ps setup at WC and −25.0 ps hold at BC | `make pnr PNR_UNIT=<unit>`, `make pnr-report` |
 | Routed netlists against their RTL | equivalent | all 20 equivalent | `make pnr-equiv PNR_UNIT=<unit>`, `make pnr-report` |
-| Synthesized top in the simulator: one n192_r12 decode, and reset from X | decode equal to the model, every control output known after reset | both pass on the release netlist (the decode in about 15 minutes) | `make gate-sim`, `make gate-reset` |
+| Synthesized top in the simulator: one n192_r12 decode, and reset from X | decode equal to the model, every control output known after reset | both pass on the netlist of the release RTL (the decode in about 16 minutes, 11 control outputs known after reset) | `make gate-sim`, `make gate-reset` |
 | `.ci/run` on a clean clone | about an hour on 2 cores | 23 minutes on 8 cores and about 96 minutes of CPU time, so about 50 minutes on 2 cores (estimated, not run on 2 cores) | `.ci/run` |
 
 ## Known issues
