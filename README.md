@@ -117,7 +117,7 @@ figures.
 | HARQ, n192_r12, 300 model frames at 1.5 dB per version | combined at least as good as either version | 300 combined, 209 and 215 alone, from an earlier run on the same model | `make accuracy` |
 | Line and branch coverage of `rtl/`, whole suite merged | 90 % each | 96.5 % of lines, 96.9 % of branches, no exclusions | `make coverage` |
 | Top-level cover points of `doc/test_plan.rst` | every point hit | 38 of 38 | `make coverage` |
-| Proofs (formal/README.rst) | every job decided | 15 of 15 pass: 7 unbounded, 8 bounded at 8 to 55 cycles | `make formal` |
+| Proofs (formal/README.rst) | every job decided | 17 of 17 pass: 9 unbounded, 8 bounded at 8 to 808 cycles | `make formal` |
 | Mutants, 30 deliberate one-line test bugs | every row killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent with eqy from reset, none waived | `make mutants` (proofs by `python3 dv/mutants/equiv.py MNN`) |
 | Whole top, worst setup slack at the slow corner, ideal clock | 0 ps or more | +38.1 ps (1,107,920 cells, 254,445 registers, 481 macros, 223,715 um²), no endpoint below zero | `make synth` |
 | Units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | all 20 units met, the least margin kl_layer_front +23.3, kl_ratematch +26.1, kl_layer_back +31.7 and kl_regs +35.8 ps, the rest +93.9 ps or more | `make synth-<unit>` (run by `make pnr`) |
