@@ -124,7 +124,7 @@ figures.
 | Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | 20 units: every net routed, no DRC violation and delays on every port in all; 19 with no negative slack; kl_layer_mem −27.1 ps setup at WC and −25.0 ps hold at BC | `make pnr PNR_UNIT=<unit>`, `make pnr-report` |
 | Routed netlists against their RTL | equivalent | all 20 equivalent | `make pnr-equiv PNR_UNIT=<unit>`, `make pnr-report` |
 | Synthesized top in the simulator: one n192_r12 decode, and reset from X | decode equal to the model, every control output known after reset | both pass on the netlist of the release RTL (the decode in about 16 minutes, 11 control outputs known after reset) | `make gate-sim`, `make gate-reset` |
-| `.ci/run` on a clean clone | about an hour on 2 cores | 23 minutes on 8 cores and about 96 minutes of CPU time, so about 50 minutes on 2 cores (estimated, not run on 2 cores) | `.ci/run` |
+| `.ci/run` on a clean clone | about an hour on 2 cores | exit 0 in 35 minutes on 8 cores shared with other runs, 131 minutes of CPU time, so about 66 minutes on 2 cores (estimated, not run on 2 cores) | `.ci/run` |
 
 ## Known issues
 
