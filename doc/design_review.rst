@@ -273,9 +273,10 @@ new fetch (still one every 279 cycles on n384_r13).
        and the pick now runs two stages ahead of the read. With six cycles
        between the writes, four run.
      - Low
-     - Open. Either the flush also marks the jobs of the ring that the fetch
-       has picked and whose read has not left the job queue, which are read
-       anyway for their TAG, or the interface specification gives the number
-       of cycles after the FLUSH write in which a read can still leave and
-       run normally. Every descriptor still completes exactly once.
-     - kl_jobq ``test_kl_jobq_flush_behind_head``, a known issue
+     - Fixed. Each job now carries a mark from its pick until a cycle after
+       its read request is taken, and a FLUSH completes every marked job of
+       its rings as FLUSHED, still reading it for its TAG. The interface
+       specification gives the cycle in which a register write acts. Every
+       descriptor still completes exactly once.
+     - kl_jobq ``test_kl_jobq_flush_behind_head`` (every gap from 0 to 5
+       cycles)
