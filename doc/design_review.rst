@@ -245,13 +245,13 @@ new fetch (still one every 279 cycles on n384_r13).
        is kept a cycle late, so neither the rate nor the carry into the high
        part could be checked from it.
      - Low
-     - The design document (section "AXI4 manager") now states both. At a
-       200-cycle write response the four writes in flight allow one burst per
-       50 cycles, so the idle cycle costs nothing.
+     - The design document (section "AXI4 manager") now states both. The
+       idle cycle after a take has since been removed, and a port offers its
+       next burst in the cycle after a take.
      - kl_dma ``test_kl_dma`` (``write_throughput``: 0.953 beats per cycle on
-       an 8 KB write, 4.09 cycles per one-beat write, and
-       ``block_carry_after_request``), and the proof ``kl_dma_wr_wvalid``
-       (unbounded)
+       an 8 KB write, ``write_burst_spacing``: the bursts of a write leave on
+       AW in consecutive cycles, and ``block_carry_after_request``), and the
+       proof ``kl_dma_wr_wvalid`` (unbounded)
    * - DR-23
      - A read past the last word of a RAM wrapper. The plan did not say what
        it returns. A probe gave 0 in the flop build, 0 past the last tile of
