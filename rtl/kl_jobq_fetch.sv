@@ -96,6 +96,7 @@ module kl_jobq_fetch
   logic [JOBS-1:0] job_catch_q;
   logic issued_q;
   kl_job_t issued_job_q;
+  logic [JOBS-1:0] flush_catch;
   logic flush_pick;
   logic flush_beat;
 
@@ -257,9 +258,14 @@ module kl_jobq_fetch
     end
   end
 
+  always_comb begin
+    for (int unsigned job = 0; job < JOBS; job++) begin
+      flush_catch[job] = flush_valid && job_catch_q[job] && flush_mask[job_ring_q[job]];
+    end
+  end
+
   assign flush_pick = flush_fetch[pick_ring] || (flush_valid && flush_mask[pick_ring]);
-  assign flush_beat = job_flush_q[beat_job] ||
-      (flush_valid && job_catch_q[beat_job] && flush_mask[job_ring_q[beat_job]]);
+  assign flush_beat = job_flush_q[beat_job] || flush_catch[beat_job];
 
   // per-job state, the drop and no-tail marks cover every read still out for the ring
   always_ff @(posedge clk or negedge rst_n) begin
@@ -284,7 +290,7 @@ module kl_jobq_fetch
           if (issued_q && issued_job_q == JOB_BITS'(job)) begin
             job_catch_q[job] <= 1'b0;
           end
-          if (flush_valid && job_catch_q[job] && flush_mask[job_ring_q[job]]) begin
+          if (flush_catch[job]) begin
             job_flush_q[job] <= 1'b1;
           end
           if (pause && job_reading_q[job] && job_ring_q[job] == arrive_ring_q) begin
