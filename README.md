@@ -119,7 +119,7 @@ figures.
 | Top-level cover points of `doc/test_plan.rst` | every point hit | 38 of 38 | `make coverage` |
 | Proofs (formal/README.rst) | every job decided | 17 of 17 pass: 9 unbounded, 8 bounded at 8 to 808 cycles | `make formal` |
 | Mutants, 30 deliberate one-line test bugs | every row killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent with eqy from reset, none waived | `make mutants` (proofs by `python3 dv/mutants/equiv.py MNN`) |
-| Whole top, worst setup slack at the slow corner, ideal clock | 0 ps or more | +38.1 ps (1,107,920 cells, 254,445 registers, 481 macros, 223,715 um²), no endpoint below zero | `make synth` |
+| Whole top, worst setup slack at the slow corner, ideal clock | 0 ps or more | +43.6 ps (1,107,359 cells, 254,445 registers, 481 macros, 223,646 um²), no endpoint below zero | `make synth` |
 | Units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | all 20 units met, the least margin kl_layer_front +23.3, kl_ratematch +26.1, kl_layer_back +31.7 and kl_regs +35.8 ps, the rest +93.9 ps or more | `make synth-<unit>` (run by `make pnr`) |
 | Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | 20 units: every net routed, no DRC violation and delays on every port in all; 19 with no negative slack; kl_layer_mem −27.1 ps setup at WC and −25.0 ps hold at BC | `make pnr PNR_UNIT=<unit>`, `make pnr-report` |
 | Routed netlists against their RTL | equivalent | all 20 equivalent | `make pnr-equiv PNR_UNIT=<unit>`, `make pnr-report` |
@@ -135,8 +135,8 @@ figures.
   delay, against about 470 ps of clock latency at its macros, uses up the
   slow corner's setup margin. Every other unit meets every layout target. The
   units are laid out alone, because the top has about 1.1 million cells.
-- The whole top's synthesis margin is small (+38.1 ps in the code table's
-  commit check, +39.3 ps in the rate matcher) and has moved by over 100 ps between runs of nearly the same
+- The whole top's synthesis margin is small (+43.6 ps in the code table's
+  commit check, +55.6 ps in the AXI4 manager) and has moved by over 100 ps between runs of nearly the same
   RTL, so a change anywhere can bring a miss back (syn/README.rst).
 - Proofs are bounded for kl_jobq (8, 11 and 15 cycles, one whole decode job
   at the smallest size, with the descriptor fetch cut off, so the FLUSH
