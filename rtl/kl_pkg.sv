@@ -34,6 +34,7 @@ package kl_pkg;
     int unsigned axi_max_writes;
     int unsigned axi_max_burst;
     int unsigned axil_addr_bits;
+    int unsigned hist_count_bits;
   } kl_cfg_t;
 
   localparam kl_cfg_t KL_CFG = '{
@@ -67,7 +68,8 @@ package kl_pkg;
     axi_max_reads:  8,
     axi_max_writes: 4,
     axi_max_burst:  16,
-    axil_addr_bits: 12
+    axil_addr_bits: 12,
+    hist_count_bits: 32
   };
 
   // Widths of the default build
@@ -120,6 +122,10 @@ package kl_pkg;
   localparam int unsigned WEIGHT_BITS = $clog2(MAX_MB * MAX_Z + 1);
   localparam int unsigned TAG_BITS = 16;
   localparam int unsigned PASS_TAG_BITS = 4;
+  localparam int unsigned HIST_BINS = 32;
+  localparam int unsigned HIST_BIN_BITS = $clog2(HIST_BINS);
+  localparam int unsigned HIST_FAIL_BIN = HIST_BINS - 1;
+  localparam int unsigned HIST_RESERVED_BIN = 0;
 
   // Register reset values
   localparam int unsigned CNP_OFFSET_DEFAULT = 3;
@@ -279,6 +285,7 @@ package kl_pkg;
     logic [CTX_BITS-1:0]  ctx;
     kl_status_t           status;
     logic                 combined;
+    logic                 added;
   } kl_load_rsp_t;
 
   typedef struct packed {
@@ -349,6 +356,37 @@ package kl_pkg;
     logic [$clog2(WORDS_PER_COL)-1:0] word;
     kl_vn_llr_t [LANES-1:0]        llr;
   } kl_ctx_wr_t;
+
+  // Decode outcomes counted by kl_hist, one event per record of an OK or DECODE_FAIL decode.
+  // added is set when the load added onto a valid slot, clear when it copied into the slot.
+  typedef struct packed {
+    logic [CODE_BITS-1:0] code;
+    logic                 fail;
+    logic [ITER_BITS-1:0] iters;
+    logic                 added;
+  } kl_hist_event_t;
+
+  typedef enum logic [1:0] {
+    KL_HIST_ALL   = 2'd0,
+    KL_HIST_FIRST = 2'd1,
+    KL_HIST_ADDED = 2'd2
+  } kl_hist_filter_t;
+
+  // HIST_CTRL as kl_regs holds it; read_clear travels with each window read instead
+  typedef struct packed {
+    logic       enable;
+    logic [1:0] filter;
+  } kl_hist_ctrl_t;
+
+  typedef struct packed {
+    logic [CODE_BITS-1:0]     code;
+    logic [HIST_BIN_BITS-1:0] bin;
+    logic                     clear;
+  } kl_hist_rd_req_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } kl_hist_rd_rsp_t;
 
   // Descriptor and completion record as they sit in memory
   typedef struct packed {
