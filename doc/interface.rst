@@ -86,8 +86,8 @@ what was written unless a note says otherwise.
 =========  ===============  ====  =======================  ===================================================
 Offset     Name             Type  Reset                    Fields
 =========  ===============  ====  =======================  ===================================================
-0x000      ID               RO    0x4B4C0100               [31:16] 0x4B4C, [15:8] major 1, [7:0] minor 0
-0x004      STATUS           RO    0x00000001               [0] IDLE
+0x000      ID               RO    0x4B4C0101               [31:16] 0x4B4C, [15:8] major 1, [7:0] minor 1
+0x004      STATUS           RO    0x00000003               [0] IDLE, [1] HIST_BUSY
 0x008      DEF_ITER         RW    10                       [4:0] default iteration limit
 0x00C      CNP_OFFSET       RW    see below                [7:0] offset of the missing cost
 0x010      IRQ_STATUS       W1C   0                        [0] CPL, [1] CPL_WRITE_ERR, [2] DESC_ERR
@@ -98,6 +98,8 @@ Offset     Name             Type  Reset                    Fields
 0x024      SLOT_INVALIDATE  WO    --                       [4:0] HARQ slot
 0x028      SLOT_VALID       RO    0                        [31:0] valid bit per HARQ slot
 0x02C      CODE_VALID       RO    0                        [15:0] valid bit per code
+0x030      HIST_CTRL        RW    0                        [0] ENABLE, [2:1] FILTER, [3] READ_CLEAR
+0x034      HIST_CLEAR       WO    --                       [15:0] code mask
 0x040      CODE_SEL         RW    0                        [3:0] code under edit
 0x044      CODE_DIM         RW    0                        [6:0] Z, [12:8] nb, [19:16] mb
 0x048      CODE_RM          RW    0                        [8:0] P, [24:16] S
@@ -119,6 +121,8 @@ Offset     Name             Type  Reset                    Fields
 0x28C      CPL_HEAD         RO    0                        [14:0] producer index, advanced by the block
 0x290      CPL_TAIL         RW    0                        [14:0] consumer index, written by software
 0x294      CPL_CTRL         RW    0                        [0] ENABLE
+0x800+     HIST[c][b]       RO    0                        [31:0] counter of bin b of code c
+128c+4b                                                    (c = 0 to 15, b = 0 to 31)
 =========  ===============  ====  =======================  ===================================================
 
 The reset value of CNP_OFFSET is 3, the offset that the accuracy study
@@ -126,7 +130,9 @@ The reset value of CNP_OFFSET is 3, the offset that the accuracy study
 unit, so that the 6-bit input clips at 15.5. The best offset scales with the
 input scale, so software that quantizes differently should choose its own.
 DEF_ITER ignores a write outside 1 to 30. The rings are numbered 0 to 3, and
-ring 0 has the highest priority.
+ring 0 has the highest priority. STATUS.IDLE is 1 when no job is in the block.
+STATUS.HIST_BUSY is 1 while a histogram clear runs, including the one that
+follows reset (section "Histograms").
 
 Rings
 ~~~~~
@@ -203,6 +209,70 @@ Reason  Name           Refused when
 A valid code cannot be rewritten. CODE_CTRL.INVALIDATE clears CODE_VALID at
 once, so descriptors read after the write complete with BAD_CODE. The entry
 stays BUSY and read-only until no job in the block uses it.
+
+Histograms
+~~~~~~~~~~
+
+The block counts how decodes end, per code, so that link adaptation software
+can read the distribution of iteration counts and failures without walking the
+completion ring. Each code has 32 counters of 32 bits, read through the
+read-only window HIST[c][b] at 0x800 + 128c + 4b.
+
+===========  ==================================================================
+Bin b        Counts
+===========  ==================================================================
+0            nothing, reads 0
+1 to 30      decodes with status OK that ended after b iterations
+31           decodes with status DECODE_FAIL
+===========  ==================================================================
+
+An event is counted for every completion record of a decode job whose status
+is OK or DECODE_FAIL, in the bin of its ITERATIONS or in bin 31, under the
+record's code. It is taken in the cycle the block starts the record, so a
+record and its count always agree. Encode jobs and decode jobs that end
+BAD_DESC, BAD_CODE, DESC_ERR, READ_ERR, WRITE_ERR, ABORTED or FLUSHED are not
+counted. An error on the record's own write does not remove the count.
+
+Each event has a kind. It is a combined decode when its load added the LLRs
+onto a valid HARQ slot, and a first transmission when the load copied them into
+the slot. The kind is what the load did, not what the descriptor asked for, so
+a COMBINE whose slot had been invalidated (by a NEW that failed, by
+SLOT_INVALIDATE or by reset) counts as a first transmission. The event is
+counted when HIST_CTRL.ENABLE is 1 and FILTER accepts its kind, both as they
+are in the cycle the record is started.
+
+======  =====================================================================
+FILTER  Events counted
+======  =====================================================================
+0       every decode
+1       first transmissions only
+2       combined decodes only
+3       every decode, as 0
+======  =====================================================================
+
+Counters saturate at 2^32 - 1 and never wrap. A window read returns the
+counter. When HIST_CTRL.READ_CLEAR is 1 in the cycle the read's AR is
+accepted, the read also sets the counter to 0, in one step that is ordered
+with the events, so every counted event is returned by exactly one read. This
+lets software take interval counts without losing the events that arrive
+between a read and a clear. Saturation then applies within one interval. A
+write to the window is ignored and answered OKAY, and READ_CLEAR has no effect
+on bin 0.
+
+HIST_CLEAR sets the 32 counters of every code whose mask bit is 1 to 0. It
+acts when byte 0 or byte 1 of the register is written, and the mask bits of a
+byte that is not written count as 0. The counters read 0 from the cycle the
+write acts, and the clear itself then runs in the background, one 64-bit RAM
+word a cycle, with STATUS.HIST_BUSY set until it ends. After reset, every
+counter reads 0 from the first accepted access, and the block runs the same
+clear over all 16 codes (256 cycles), with STATUS.HIST_BUSY set.
+
+A window read is answered at most 16 cycles after its AR handshake. An event
+is counted no later than 16 cycles after the record's AWVALID is first
+asserted on the AXI4 manager port, or, if a clear is running then, 16 cycles
+after STATUS.HIST_BUSY falls. While events wait to be counted, completion
+records wait too, as they do for a full completion ring, and nothing is
+dropped.
 
 Descriptor
 ----------
@@ -308,7 +378,7 @@ nothing else of it is used. After a descriptor read error, the reads already
 issued behind it on the same ring are dropped and issued again once software
 re-enables the ring. The command registers ABORT, FLUSH and SLOT_INVALIDATE act
 only when the byte that holds their field is written (bytes 0 and 1 for the
-tag of ABORT, byte 0 for the others).
+tag of ABORT, byte 0 for the others, byte 0 or 1 for HIST_CLEAR).
 
 Ordering and races
 ------------------
@@ -368,4 +438,32 @@ Completion ring full or disabled                      Completions wait, nothing 
                                                       started in the cycle of the write that clears
                                                       CPL_CTRL.ENABLE is still written, and no record
                                                       is started from the next cycle on
+Histogram event and window read in one cycle          The read returns the counter without the event.
+(the event's record is started in the cycle the       With READ_CLEAR, the event is counted after the
+read reaches the histogram unit)                      clear, so a later read returns it
+Two events on one counter, or on the two counters     Both are counted, in record order
+of one RAM word, in consecutive records
+Histogram event and HIST_CLEAR                        An event whose record was started before the cycle
+                                                      in which the clear acts is cleared. One started in
+                                                      that cycle or later is counted
+Window read and HIST_CLEAR                            A read whose AR is accepted in the cycle of the
+                                                      HIST_CLEAR's AW and W, or earlier, returns the
+                                                      value before the clear. A later read of a cleared
+                                                      code returns 0 plus the events counted since,
+                                                      whether or not the background pass has reached
+                                                      its word
+HIST_CLEAR while a clear runs                         The new mask acts in its own cycle as above. The
+                                                      pass goes on until every word of both masks has
+                                                      been written, and HIST_BUSY stays set until then
+Window read during the clear after reset              Returns 0 plus the events counted since reset
+HIST_CTRL write with events in flight                 ENABLE and FILTER apply to events whose records
+                                                      are started from the cycle the write acts.
+                                                      Events taken before are counted under the old
+                                                      values
+HIST_CTRL.READ_CLEAR write and window read            The read uses the READ_CLEAR value in force in the
+                                                      cycle its AR is accepted, so a read accepted in
+                                                      the cycle of the write's AW and W uses the old
+                                                      value
+Saturated counter                                     Stays at 2^32 - 1. A read with READ_CLEAR returns
+                                                      2^32 - 1 and sets the counter to 0
 ====================================================  ===================================================
