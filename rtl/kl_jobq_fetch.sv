@@ -63,6 +63,8 @@ module kl_jobq_fetch
   logic [RINGS-1:0][IndexBits-1:0] tail_q;
   logic [RINGS-1:0][IndexBits-1:0] flush_end_q;
   logic [RINGS-1:0] flushing_q;
+  logic [RINGS-1:0] flush_held_q;
+  logic [RINGS-1:0] flush_open;
   logic [RINGS-1:0][IndexBits-1:0] index_mask;
   logic [RINGS-1:0][IndexBits-1:0] head_index_q;
   logic [RINGS-1:0] eligible;
@@ -135,6 +137,7 @@ module kl_jobq_fetch
     for (int unsigned ring = 0; ring < RINGS; ring++) begin
       index_mask[ring] = IndexBits'((1 << ring_size[ring]) - 1);
       flush_fetch[ring] = flushing_q[ring] && fetch_q[ring] != flush_end_q[ring];
+      flush_open[ring] = flush_held_q[ring] && tail_q[ring] != flush_end_q[ring];
       eligible[ring] = ring_has_room[ring] && (flush_fetch[ring] || (!flushing_q[ring] &&
           ring_enable[ring] && !ring_blocked[ring] &&
           fetch_q[ring] != head_index_q[ring]));
@@ -393,6 +396,7 @@ module kl_jobq_fetch
       tail_q <= '0;
       flush_end_q <= '0;
       flushing_q <= '0;
+      flush_held_q <= '0;
     end else begin
       for (int unsigned ring = 0; ring < RINGS; ring++) begin
         if (pick_valid && pick_ring == RING_BITS'(ring)) begin
@@ -401,21 +405,33 @@ module kl_jobq_fetch
         if (flushing_q[ring] && !flush_fetch[ring]) begin
           flushing_q[ring] <= 1'b0;
         end
-        if (flush_valid && flush_mask[ring]) begin
-          flushing_q[ring]  <= 1'b1;
-          flush_end_q[ring] <= ring_head[ring] & index_mask[ring];
+        if (!flush_open[ring]) begin
+          flush_held_q[ring] <= 1'b0;
         end
+
+        // We hold a FLUSH range until the tail reaches its end, not just until the fetch does,
+        // so a rewind after a read error inside it reads the rest as flushed again, whether or
+        // not the ring is enabled.
         if (arrive_q && !arrive_drop_q && !arrive_notail_q &&
             arrive_ring_q == RING_BITS'(ring)) begin
           tail_q[ring] <= tail_next;
           if (pause) begin
             fetch_q[ring] <= tail_next;
+            flushing_q[ring] <= flush_open[ring];
           end
         end
+
+        if (flush_valid && flush_mask[ring]) begin
+          flushing_q[ring]   <= 1'b1;
+          flush_held_q[ring] <= 1'b1;
+          flush_end_q[ring]  <= ring_head[ring] & index_mask[ring];
+        end
+
         if (ring_reset[ring]) begin
           fetch_q[ring] <= '0;
           tail_q[ring] <= '0;
           flushing_q[ring] <= 1'b0;
+          flush_held_q[ring] <= 1'b0;
         end
       end
     end
@@ -471,6 +487,15 @@ module kl_jobq_fetch
 
   assert property (@(posedge clk) disable iff (!rst_n) issued_q |-> job_catch_q[issued_job_q])
   else $error("kl_jobq_fetch: read taken last cycle is no longer open to a flush");
+
+  for (genvar ring = 0; ring < RINGS; ring++) begin : g_flush_check
+    assert property (@(posedge clk) disable iff (!rst_n) flush_fetch[ring] |-> flush_held_q[ring])
+    else $error("kl_jobq_fetch: ring %0d reads flushed descriptors outside a held range", ring);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flush_held_q[ring] && !flush_open[ring] |-> !flush_fetch[ring])
+    else $error("kl_jobq_fetch: ring %0d released its flush range with flushed reads left", ring);
+  end
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -66,7 +66,7 @@ DMA_WDATA = Struct(("data", 128), ("last", 1))
 DMA_WRSP = Struct(("job", 3), ("err", 1))
 LOAD_REQ = Struct(("job", 3), ("code", 4), ("rv", 2), ("slot", 5), ("combine", 1), ("ctx", 2), ("in_addr", 64),
                   ("e_bits", 14))
-LOAD_RSP = Struct(("job", 3), ("ctx", 2), ("status", 4), ("combined", 1))
+LOAD_RSP = Struct(("job", 3), ("ctx", 2), ("status", 4), ("combined", 1), ("added", 1))
 DEC_REQ = Struct(("job", 3), ("code", 4), ("ctx", 2), ("iter_limit", 5), ("offset", 8), ("out_addr", 64))
 DEC_RSP = Struct(("job", 3), ("status", 4), ("iters", 5), ("weight", 10))
 ENC_REQ = Struct(("job", 3), ("code", 4), ("rv", 2), ("in_addr", 64), ("out_addr", 64), ("e_bits", 14))
@@ -1046,6 +1046,139 @@ async def descriptor_read_error(dut):
     del env.posted[descs[3].tag]
     env.check_once([d.tag for d in descs[:3] + descs[4:] + others])
     assert len(env.records.get((0, 3, 0), [])) == 1
+    env.assert_clean()
+
+
+def flushed_fields():
+    return dict(status=job.FLUSHED, combined=0, iterations=0, weight=0)
+
+
+async def wait_ring_disabled(env, ring, limit=5_000):
+    for _ in range(limit // 10):
+        if await env.lite.read(job.RING_CTRL + ring * job.RING_STRIDE) == 0:
+            return
+        await ClockCycles(env.dut.clk, 10)
+    raise AssertionError(f"ring {ring} still enabled after {limit} cycles")
+
+
+async def wait_tags(env, tags, limit=10_000):
+    """Wait until every tag has a record, and fail the test if one is missing after limit cycles."""
+    for _ in range(limit // 50):
+        if all(env.records.get(env.posted[tag][:2] + (tag,)) for tag in tags):
+            return
+        await ClockCycles(env.dut.clk, 50)
+    missing = [tag for tag in tags if not env.records.get(env.posted[tag][:2] + (tag,))]
+    raise AssertionError(f"no record for tags {missing} after {limit} cycles")
+
+
+def check_desc_errors(env, ring, indices):
+    for index in indices:
+        found = env.records.get((ring, index, 0), [])
+        if len(found) != 1 or found[0].status != job.DESC_ERR:
+            env.fail(f"ring {ring} index {index}: {[r.status for r in found]}, expected one DESC_ERR")
+
+
+def check_never_ran(env, tags):
+    ran = {load["tag"] for load in env.loads} | {req["tag"] for req in env.enc_requests}
+    for tag in tags:
+        if tag in ran:
+            env.fail(f"flushed tag {tag} reached a unit")
+
+
+@cocotb.test(timeout_time=80_000 * CLK_NS, timeout_unit="ns")
+async def flush_then_read_error(dut):
+    """A read error inside a flushed range rewinds the fetch, and the descriptors read again
+    still complete FLUSHED while the ring stays disabled."""
+    env = Env(dut, seed=59, latency=200)
+    env.ready_chance = 1.0
+    await env.start()
+    await env.setup_rings(ring_size=5, enable=(0, 2, 3))
+    ring = 1
+    expected = []
+    flushed = {}
+
+    # The whole range is read before the error comes back, so the flush fetch has ended by then.
+    for count, error_index in ((4, 1), (6, 4)):
+        first = env.ring_head[ring]
+        descs = [env.descriptor(op=job.ENCODE if n % 2 else job.DECODE, slot=n) for n in range(count)]
+        await env.post(ring, descs)
+        bad = descs[error_index]
+        env.desc_errors.add(env.desc_addr(ring, first + error_index))
+        await env.lite.write(job.FLUSH, 1 << ring)
+        del env.posted[bad.tag]
+        good = [d.tag for d in descs if d is not bad]
+        for tag in good:
+            flushed[tag] = flushed_fields()
+        expected += good
+        await wait_tags(env, good)
+        check_desc_errors(env, ring, [first + error_index])
+        assert await env.lite.read(job.RING_CTRL + ring * job.RING_STRIDE) == 0
+        assert await env.lite.read(job.RING_TAIL + ring * job.RING_STRIDE) == env.ring_head[ring]
+        env.check_once(expected, flushed)
+        check_never_ran(env, good)
+
+    # descriptors posted after the FLUSH run once the ring is enabled again
+    behind = [env.descriptor(op=job.ENCODE), env.descriptor(slot=9), env.descriptor(op=job.ENCODE)]
+    await env.post(ring, behind)
+    await ClockCycles(dut.clk, 400)
+    assert all(env.record_of(d.tag) is None for d in behind), "a descriptor ran on a disabled ring"
+    await env.lite.write(job.RING_CTRL + ring * job.RING_STRIDE, 1)
+    expected += [d.tag for d in behind]
+    await wait_tags(env, [d.tag for d in behind])
+    await ClockCycles(dut.clk, 300)
+    env.check_once(expected, flushed)
+    assert await env.lite.read(job.RING_TAIL + ring * job.RING_STRIDE) == env.ring_head[ring]
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=80_000 * CLK_NS, timeout_unit="ns")
+async def read_error_then_flush(dut):
+    """A FLUSH of a ring that a read error paused completes everything up to RING_HEAD as
+    FLUSHED, a second read error inside the range included, and later descriptors run after
+    the ring is enabled again."""
+    env = Env(dut, seed=61, latency=100)
+    env.ready_chance = 1.0
+    await env.start()
+    await env.setup_rings(ring_size=5)
+    ring = 2
+    descs = [env.descriptor(op=job.ENCODE if n % 3 else job.DECODE, slot=n) for n in range(8)]
+    env.desc_errors.add(env.desc_addr(ring, 3))
+    await env.post(ring, descs)
+    await wait_ring_disabled(env, ring)
+    await ClockCycles(dut.clk, 100)
+    await wait_tags(env, [d.tag for d in descs[:3]])
+    assert await env.lite.read(job.RING_TAIL + ring * job.RING_STRIDE) == 4
+    for desc in descs[4:]:
+        assert env.record_of(desc.tag) is None, f"tag {desc.tag} completed behind the read error"
+
+    # More descriptors while paused, then the FLUSH, then more behind it. The read of index 8
+    # leaves only after the first reads of the range return, and fails after the last one left.
+    paused = [env.descriptor(op=job.ENCODE), env.descriptor(slot=20)]
+    env.desc_errors.add(env.desc_addr(ring, 8))
+    await env.post(ring, paused)
+    await env.lite.write(job.FLUSH, 1 << ring)
+    behind = [env.descriptor(op=job.ENCODE), env.descriptor(slot=21), env.descriptor(op=job.ENCODE)]
+    await env.post(ring, behind)
+
+    in_range = descs[4:] + paused[1:]
+    del env.posted[descs[3].tag]
+    del env.posted[paused[0].tag]
+    flushed = {d.tag: flushed_fields() for d in in_range}
+    await wait_tags(env, [d.tag for d in in_range])
+    await ClockCycles(dut.clk, 300)
+    check_desc_errors(env, ring, [3, 8])
+    check_never_ran(env, [d.tag for d in in_range])
+    for desc in behind:
+        assert env.record_of(desc.tag) is None, f"tag {desc.tag} ran on a disabled ring"
+    assert await env.lite.read(job.RING_TAIL + ring * job.RING_STRIDE) == 10
+
+    await env.lite.write(job.RING_CTRL + ring * job.RING_STRIDE, 1)
+    await wait_tags(env, [d.tag for d in behind])
+    await ClockCycles(dut.clk, 300)
+    env.check_once([d.tag for d in descs[:3] + in_range + behind], flushed)
+    check_desc_errors(env, ring, [3, 8])
+    assert await env.lite.read(job.RING_TAIL + ring * job.RING_STRIDE) == env.ring_head[ring]
+    assert await env.lite.read(job.STATUS) == 1
     env.assert_clean()
 
 

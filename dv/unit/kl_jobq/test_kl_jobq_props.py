@@ -12,7 +12,9 @@ from test_kl_jobq import (  # noqa: F401
     completion_ring_full,
     descriptor_read_error,
     flush_racing_dispatch,
+    flush_then_read_error,
     random_traffic,
+    read_error_then_flush,
     reset_in_traffic,
     ring_priority,
     slot_invalidate_and_code_invalidate,
@@ -21,7 +23,7 @@ from test_kl_jobq import (  # noqa: F401
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-BUILD = Path(os.environ.get("KL_BUILD", REPO / "build")) / "dv" / "kl_jobq_props"
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_jobq_props"
 SOURCES = ["rtl/kl_regs.f", "rtl/kl_jobq.f", "dv/unit/kl_jobq/tb_kl_jobq.sv", "formal/kl_jobq_props.sv"]
 
 

@@ -6,12 +6,10 @@ import pytest
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from klmodel import job
-from test_kl_jobq import CLK_NS, SOURCES, Env, cycle_now
+from test_kl_jobq import BUILD, CLK_NS, SOURCES, Env, cycle_now
 import kl_sim
 
 HERE = Path(__file__).resolve().parent
-REPO = HERE.parents[2]
-BUILD = REPO / "build" / "dv" / "kl_jobq"
 RING = 1
 
 
