@@ -512,6 +512,7 @@ module kl_ratematch_softbuf
     load_rsp.ctx = job_q.ctx;
     load_rsp.status = (status_q == KL_ST_OK && aborted_q) ? KL_ST_ABORTED : status_q;
     load_rsp.combined = combined_q;
+    load_rsp.added = combined_q && merge_q;
   end
 
   assign load_rsp_valid = state_q == RESPOND;

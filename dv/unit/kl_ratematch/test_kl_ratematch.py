@@ -62,7 +62,7 @@ class Fields:
 
 LOAD_REQ = Fields(("job", 3), ("code", 4), ("rv", 2), ("slot", 5), ("combine", 1), ("ctx", 2), ("in_addr", 64),
                   ("e_bits", 14))
-LOAD_RSP = Fields(("job", 3), ("ctx", 2), ("status", 4), ("combined", 1))
+LOAD_RSP = Fields(("job", 3), ("ctx", 2), ("status", 4), ("combined", 1), ("added", 1))
 DMA_REQ = Fields(("addr", 64), ("len", 16), ("job", 3))
 RDATA = Fields(("data", 128), ("count", 5), ("last", 1), ("err", 1), ("job", 3))
 WDATA = Fields(("data", 128), ("last", 1))
@@ -242,13 +242,14 @@ class Bench:
             await FallingEdge(self.dut.clk)
         raise AssertionError("no load response")
 
-    def check_job(self, job, rsp, writes, status, combined):
+    def check_job(self, job, rsp, writes, status, combined, added=0):
         code = self.table[job["code"]]
         where = f"job {job['job']} ({code.name} rv {job['rv']} E {job['e_bits']} slot {job['slot']})"
         self.check(rsp["job"] == job["job"], f"{where}: response for job {rsp['job']}")
         self.check(rsp["ctx"] == job["ctx"], f"{where}: response for context {rsp['ctx']}")
         self.check(rsp["status"] == status, f"{where}: status {rsp['status']}, expected {status}")
         self.check(rsp["combined"] == combined, f"{where}: combined {rsp['combined']}, expected {combined}")
+        self.check(rsp["added"] == added, f"{where}: added {rsp['added']}, expected {added}")
         if status != ST_OK:
             return
         soft = ratematch.to_soft(code, self.harq.values[job["slot"], : code.buf_len]).reshape(-1, LANES, 6)
@@ -272,18 +273,20 @@ class Bench:
         await self.send_load(**job)
         if not wait:
             return
-        await self.finish_load(job, code, data, outcome)
+        return await self.finish_load(job, code, data, outcome)
 
     async def finish_load(self, job, code, data, outcome):
+        """Check the response against the model and return it."""
         rsp, writes, _ = await self.response()
+        added = int(bool(job["combine"] and self.harq.valid[job["slot"]]))
         if outcome == "ok":
             staging = ratematch.rx(code, job["rv"], data)
             self.harq.store(job["slot"], staging, job["combine"])
-            self.check_job(job, rsp, writes, ST_OK, 1)
+            self.check_job(job, rsp, writes, ST_OK, 1, added)
         elif outcome == "late_abort":
             staging = ratematch.rx(code, job["rv"], data)
             self.harq.store(job["slot"], staging, job["combine"])
-            self.check_job(job, rsp, writes, ST_ABORTED, 1)
+            self.check_job(job, rsp, writes, ST_ABORTED, 1, added)
         else:
             self.harq.release(job["slot"], job["combine"])
             status = ST_READ_ERR if outcome == "read_err" else ST_ABORTED
@@ -291,6 +294,7 @@ class Bench:
             self.check(not writes, f"job {job['job']}: {len(writes)} context writes after a failed fetch")
         mask = int(self.dut.slot_valid.value)
         self.check(mask == self.harq.valid_mask(), f"slot_valid {mask:#x}, expected {self.harq.valid_mask():#x}")
+        return rsp
 
     def llrs(self, address, e_bits, low=-32, high=31):
         values = [self.rng.randrange(low, high + 1) for _ in range(e_bits)]
@@ -550,6 +554,59 @@ async def new_keeps_tail(dut):
         code = table[code_index]
         job = make_job(bench, number, code_index, number % 4, 9, combine, number % 3, code.buf_len, low=10, high=31)
         await bench.run_load(job)
+    bench.report()
+
+
+@cocotb.test(timeout_time=1_000_000 * CLK_NS, timeout_unit="ns")
+async def load_kind(dut):
+    """added is 1 only for a COMBINE onto a valid slot, also after a failed NEW, SLOT_INVALIDATE or an abort."""
+    rng = random.Random(seed() + 11)
+    table = code_set()
+    bench = Bench(dut, rng, table)
+    bench.dma_latency = 100
+    await bench.start()
+    number = 0
+
+    async def load(slot, combine, expected, outcome="ok", error_beat=None):
+        nonlocal number
+        job = make_job(bench, number, 0, number % 4, slot, combine, number % 3, rng.randrange(300, 2000))
+        if error_beat is not None:
+            bench.read_errors[job["in_addr"]] = error_beat
+        rsp = await bench.run_load(job, outcome)
+        bench.check(rsp["added"] == expected,
+                    f"load {number} (slot {slot}, combine {combine}, {outcome}): added {rsp['added']}, "
+                    f"expected {expected}")
+        number += 1
+
+    await load(11, 1, 0)  # COMBINE on a slot never written since reset
+    await load(11, 1, 1)
+    await load(11, 0, 0)  # NEW over a valid slot
+    await load(11, 1, 1)
+    await load(11, 0, 0, "read_err", error_beat=2)  # failed NEW clears the valid bit
+    await load(11, 1, 0)  # so this COMBINE copies
+    await load(11, 1, 1)
+    await load(11, 1, 0, "read_err", error_beat=1)  # failed COMBINE: nothing added
+    await load(11, 1, 1)  # the slot stayed valid
+
+    dut.slot_inv.value = (1 << 5) | 11
+    await FallingEdge(dut.clk)
+    dut.slot_inv.value = 0
+    bench.harq.invalidate(11)
+    await load(11, 1, 0)  # COMBINE after SLOT_INVALIDATE
+
+    # abort during the fetch ends without combining
+    job = make_job(bench, number, 0, 1, 11, 1, 0, 6000)
+    await bench.run_load(job, wait=False)
+    for _ in range(150):
+        await FallingEdge(dut.clk)
+    bench.aborted.add(job["job"])
+    dut.abort.value = (1 << JOB_BITS) | job["job"]
+    await FallingEdge(dut.clk)
+    dut.abort.value = 0
+    rsp = await bench.finish_load(job, table[0], bench.memory[job["in_addr"]], "abort")
+    bench.check(rsp["added"] == 0, f"aborted COMBINE: added {rsp['added']}")
+    number += 1
+    await load(11, 1, 1)
     bench.report()
 
 
