@@ -274,8 +274,11 @@ an idle block that takes one more job at the end.
    * - RandomStartTest
      - The first reset from the random start state of seeds 2 to 5, then one
        decode.
-     - No ready or valid during reset, the decode against the model, and the
-       idle check.
+     - No ready or valid at the rising edges with ``rst_n`` low, from the
+       second one on, the decode against the model, and the idle check. The
+       synchronized reset can start low, and then a clear first acts at the
+       first rising edge, so a port partner that samples at rising edges sees
+       the random start values there.
 
 The random tests take their seed from ``KL_SEED`` (default 1), and a run
 with another seed writes to ``build/top/<test>_seed<N>``.

@@ -63,19 +63,23 @@ def test_harq_code_change():
     run("HarqCodeChangeTest")
 
 
-RANDOM_START_ISSUE = pytest.mark.known_issue(
-    "from this random start state the synchronized reset already starts low, so no falling edge reaches the "
-    "registers and they keep their random values up to the first rising clock edge, where the checker sees ready "
-    "and valid outputs at 1 while rst_n is low (an asynchronous clear acts on the level in silicon)"
+RAM_CHECK_ISSUE = pytest.mark.known_issue(
+    "from this random start state the RAM wrappers' address checks report an address out of range at the first "
+    "rising clock edge with rst_n low, where the synchronized reset has not yet cleared the random start values "
+    "that drive them"
 )
-
-
-# Verilator starts the top-level inputs random too, and there every one of these seeds fails
-FAILING_STARTS = (2, 3, 4, 5) if os.environ.get("KL_SIM", "").lower() == "verilator" else (3, 5)
+TIME_ZERO_ISSUE = pytest.mark.known_issue(
+    "from this random start state kl_cnp_proc's check that a result is stored only in its write cycle fails at "
+    "time 0, before the testbench lowers rst_n"
+)
+if os.environ.get("KL_SIM", "").lower() == "verilator":
+    FAILING_STARTS = {2: TIME_ZERO_ISSUE, 4: RAM_CHECK_ISSUE, 5: RAM_CHECK_ISSUE}
+else:
+    FAILING_STARTS = {3: RAM_CHECK_ISSUE, 5: RAM_CHECK_ISSUE}
 
 
 # the seed sets the random start state of every register as well as the stimulus
-@pytest.mark.parametrize("seed", [pytest.param(seed, marks=RANDOM_START_ISSUE) if seed in FAILING_STARTS else seed
+@pytest.mark.parametrize("seed", [pytest.param(seed, marks=FAILING_STARTS[seed]) if seed in FAILING_STARTS else seed
                                   for seed in (2, 3, 4, 5)])
 def test_random_start_state(seed):
     run("RandomStartTest", seed=seed)
