@@ -271,6 +271,32 @@ an idle block that takes one more job at the end.
        code with E shorter than the buffer.
      - Records and outputs against the model, which takes the slot
        positions that no NEW has written as 0.
+   * - FlushThenDescErrorTest
+     - FLUSH over six descriptors of a disabled ring, whose read answers
+       SLVERR on the first entry and in a second round on the fifth, and over
+       five descriptors behind a head that waits for its HARQ slot on an
+       enabled ring, with SLVERR on the third. Two descriptors are posted
+       behind each range after the FLUSH, and the ring is enabled once the
+       DESC_ERR record has been read. Descriptor reads take 40 extra cycles,
+       so reads are still out behind the failing one.
+     - The failing entry completes DESC_ERR and every other entry of the
+       range FLUSHED, each with exactly one record, including entries that
+       are read again after the error. No flushed or failed entry has its
+       input read or its output buffer written. The ring reads ENABLE 0 and
+       the descriptors behind the range have no record until it is enabled,
+       and then they run and equal the model. No entry of a range is read
+       before the FLUSH reaches the port.
+   * - DescErrorThenFlushTest
+     - SLVERR on the second and, in a second round that wraps around the
+       ring, on the first of seven descriptors on an enabled ring. Once the
+       DESC_ERR record has been read and no descriptor read is out, FLUSH is
+       written while the ring is paused, two more descriptors are posted and
+       the ring is enabled.
+     - The entries before the failing one run normally, the failing one
+       completes DESC_ERR, RING_TAIL stands just past it, and the entries
+       behind it complete FLUSHED, each with exactly one record. Nothing
+       behind the failing entry completes while the ring is paused, and the
+       descriptors posted after the FLUSH run and equal the model.
    * - RandomStartTest
      - The first reset from the random start state of seeds 2 to 5, then one
        decode.

@@ -1123,6 +1123,222 @@ class HarqCodeChangeTest(ReleaseTest):
         await self.one("n192_r12", 6, 1, e_bits=1082, rv=1)
 
 
+class FlushErrorTest(ReleaseTest):
+    """Base of the tests that meet a FLUSH with a descriptor read error on the same ring."""
+
+    descriptor_latency = 40
+
+    async def configure(self):
+        await super().configure()
+        for ring in self.env.software.rings:
+            self.slow_descriptors(ring)
+        self.error_beats = []
+        self.output_beats = []
+        self.rounds = []
+        self.env.checker.checker.r_beat_hooks.append(self.on_descriptor_beat)
+        self.env.memory.write_hooks.append(self.on_write_beat)
+
+    def on_descriptor_beat(self, rid, address, response, last, cycle):
+        if rid == ID_DESC and response:
+            self.error_beats.append((cycle, address))
+
+    def on_write_beat(self, awid, address, strobe):
+        if awid != ID_CPL and strobe:
+            self.output_beats.append((address, strobe, self.env.cycles.now))
+
+    def slow_descriptors(self, ring):
+        """Slows every descriptor read of a ring, so that reads behind a failing one are still out."""
+        state = self.env.software.rings[ring]
+        end = state.base + (job.DESC_BYTES << state.size_log2)
+        self.env.memory.slow_regions.append((state.base, end, self.descriptor_latency))
+
+    def entry_address(self, ring, index):
+        state = self.env.software.rings[ring]
+        return state.base + job.DESC_BYTES * index
+
+    def fail_entry(self, ring, index):
+        address = self.entry_address(ring, index)
+        self.env.memory.read_errors.append((address, address + job.DESC_BYTES))
+
+    def entry_reads(self, ring, index, since):
+        address = self.entry_address(ring, index)
+        return [cycle for arid, start, beats, cycle in self.ar_log
+                if arid == ID_DESC and start & ~15 <= address < (start & ~15) + 16 * beats and cycle >= since]
+
+    def decodes(self, slots):
+        return [self.clean_decode(slot=slot, iter_limit=2) for slot in slots]
+
+    async def flush(self, ring):
+        return await self.write_at(self.env.cycles.now + self.lite_latency, job.FLUSH, 1 << ring)
+
+    async def wait_record(self, ring, index, status, since, cycles=300_000):
+        env = self.env
+        deadline = env.cycles.now + cycles
+        while not any((record.ring, record.index, record.status) == (ring, index, status)
+                      for record in env.scoreboard.records[since:]):
+            assert env.cycles.now < deadline, (
+                f"no {job.STATUS_NAMES[status]} record for ring {ring} index {index} in {cycles} cycles")
+            await env.wait_irq_or(200)
+            await self.clear_irq()
+            await self.drain()
+
+    async def wait_descriptor_reads(self):
+        reads = self.env.checker.checker.reads[ID_DESC]
+        while reads:
+            await RisingEdge(self.env.dut.clk)
+
+    async def check_paused(self, ring, waiting, since):
+        """The ring reads ENABLE 0, and no descriptor posted behind it has a record after 1,500 cycles."""
+        control = await self.read(job.RING_CTRL + ring * job.RING_STRIDE)
+        assert control & 1 == 0, f"ring {ring} still enabled after a descriptor read error"
+        assert self.irq_seen & job.IRQ_DESC_ERR, "IRQ_STATUS.DESC_ERR not set by the descriptor read error"
+        await ClockCycles(self.env.dut.clk, 1500)
+        await self.clear_irq()
+        await self.drain()
+        done = {(record.ring, record.index) for record in self.env.scoreboard.records[since:]}
+        early = [item.submission.index for item in waiting if (ring, item.submission.index) in done]
+        assert not early, f"ring {ring}: entries {early} completed while the ring was paused"
+
+    async def resume(self, ring):
+        self.env.memory.read_errors.clear()
+        await self.write(job.RING_CTRL + ring * job.RING_STRIDE, 1)
+
+    def check_unused(self, jobs):
+        """Neither the input nor the output buffer of a flushed or failed descriptor is touched."""
+        for item in jobs:
+            desc = item.submission.descriptor
+            low, high = desc.in_addr, desc.in_addr + desc.e_bits
+            reads = [cycle for arid, start, beats, cycle in self.ar_log
+                     if arid != ID_DESC and start < high and low < (start & ~15) + 16 * beats]
+            assert not reads, f"ring {item.submission.ring} index {item.submission.index}: input read at {reads}"
+            low, high = desc.out_addr, desc.out_addr + item.out_length
+            writes = [cycle for address, strobe, cycle in self.output_beats
+                      if any(low <= address + lane < high for lane in range(16) if strobe >> lane & 1)]
+            assert not writes, f"ring {item.submission.ring} index {item.submission.index}: output written at {writes}"
+
+    def log_reads(self, name, ring, jobs, since):
+        """Logs how often each entry was read, and how many reads were out behind the failing one."""
+        counts = {item.submission.index: len(self.entry_reads(ring, item.submission.index, since)) for item in jobs}
+        position = next(number for number, item in enumerate(jobs) if item.submission.desc_error)
+        address = self.entry_address(ring, jobs[position].submission.index)
+        returned = next(cycle for cycle, beat in self.error_beats
+                        if cycle >= since and address <= beat < address + job.DESC_BYTES)
+        behind = sum(1 for item in jobs[position + 1:]
+                     if any(cycle < returned for cycle in self.entry_reads(ring, item.submission.index, since)))
+        self.logger.info(f"{name}: reads per entry {counts}, {behind} issued behind the failing one before its "
+                         f"error beat at cycle {returned}")
+
+    def check_once(self):
+        """Every descriptor of every round has exactly one record."""
+        counts = Counter((record.ring, record.index, record.tag) for record in self.env.scoreboard.records)
+        for name, jobs in self.rounds:
+            for item in jobs:
+                sub = item.submission
+                key = (sub.ring, sub.index, 0 if sub.desc_error else sub.descriptor.tag)
+                assert counts[key] == 1, f"{name}: ring {sub.ring} index {sub.index} has {counts[key]} records"
+
+
+@pyuvm.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+class FlushThenDescErrorTest(FlushErrorTest):
+    """A descriptor read error inside a flushed range, on a disabled ring and on a ring that waits at its head."""
+
+    async def body(self):
+        # disabled ring, error on the first flushed entry and then on the one before the last
+        await self.setup_ring(3, enable=False)
+        self.slow_descriptors(3)
+        since = self.env.cycles.now
+        flushed = await self.post(3, self.decodes(range(20, 26)), expect=False)
+        await self.flush_with_error("disabled_first", 3, flushed, 0, self.decodes((26, 27)), since)
+        await self.write(job.RING_CTRL + 3 * job.RING_STRIDE, 0)
+        since = self.env.cycles.now
+        flushed = await self.post(3, self.decodes(range(14, 20)), expect=False)
+        await self.flush_with_error("disabled_late", 3, flushed, 4, self.decodes((28, 29)), since)
+
+        # ring 1 waits at its head for slot 6, held by a slow fetch on ring 0, and the error is in the middle
+        holder = self.clean_decode(slot=6, iter_limit=2)
+        self.env.memory.slow_regions.append((holder[0].in_addr, holder[0].in_addr + holder[0].e_bits, 6000))
+        await self.post(0, [holder])
+        await ClockCycles(self.env.dut.clk, 300)
+        head = await self.post(1, [self.clean_decode(slot=6, combine=1, iter_limit=2)])
+        await self.wait_ring_tail(1, head[0].submission.index)
+        since = self.env.cycles.now
+        flushed = await self.post(1, self.decodes(range(7, 12)), expect=False)
+        await self.flush_with_error("waiting", 1, flushed, 2, self.decodes((12, 13)), since)
+
+        await self.idle_check()
+        self.check_once()
+
+    async def flush_with_error(self, name, ring, flushed, error, later, since):
+        """FLUSH over posted entries, one of whose reads fails, with more entries posted behind the range."""
+        failed = flushed[error]
+        self.fail_entry(ring, failed.submission.index)
+        flush_cycle = await self.flush(ring)
+        early = {item.submission.index: self.entry_reads(ring, item.submission.index, since) for item in flushed}
+        early = {index: cycles for index, cycles in early.items() if cycles and cycles[0] <= flush_cycle}
+        assert not early, f"{name}: entries read before the FLUSH at cycle {flush_cycle}: {early}"
+        after = await self.post(ring, later, expect=False)
+        for item in flushed:
+            item.submission.flushed = item is not failed
+        failed.submission.desc_error = True
+        self.expect_run(flushed)
+        mark = len(self.env.scoreboard.records)
+
+        await self.wait_record(ring, failed.submission.index, job.DESC_ERR, mark)
+        await self.check_paused(ring, after, mark)
+        await self.resume(ring)
+        self.expect_run(after)
+        await self.wait_for_completions()
+        self.check_unused(flushed)
+        self.log_reads(name, ring, flushed + after, since)
+        self.rounds.append((name, flushed + after))
+
+
+@pyuvm.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+class DescErrorThenFlushTest(FlushErrorTest):
+    """A descriptor read error pauses a ring, FLUSH while it is paused, then the ring enabled again."""
+
+    async def body(self):
+        await self.pause_and_flush("middle", 2, self.decodes(range(0, 7)), 1, self.decodes((7, 8)))
+        # the second round wraps around the end of the ring
+        await self.pause_and_flush("first", 2, self.decodes(range(10, 17)), 0, self.decodes((17, 18)))
+        await self.idle_check()
+        self.check_once()
+
+    async def pause_and_flush(self, name, ring, items, error, later):
+        env = self.env
+        since = env.cycles.now
+        mark = len(env.scoreboard.records)
+        state = env.software.rings[ring]
+        index = state.head + error
+        self.fail_entry(ring, index % (1 << state.size_log2))
+        jobs = await self.post(ring, items, expect=False)
+        failed = jobs[error]
+        self.expect_run(jobs[:error])
+        failed.submission.desc_error = True
+        self.expect_run([failed])
+
+        await self.wait_record(ring, failed.submission.index, job.DESC_ERR, mark)
+        await self.wait_descriptor_reads()
+        behind = jobs[error + 1:]
+        await self.check_paused(ring, behind, mark)
+        tail = await self.read(job.RING_TAIL + ring * job.RING_STRIDE)
+        expected = (failed.submission.index + 1) % (1 << state.size_log2)
+        assert tail == expected, f"{name}: RING_TAIL {tail} after the DESC_ERR of index {failed.submission.index}"
+
+        await self.flush(ring)
+        for item in behind:
+            item.submission.flushed = True
+        self.expect_run(behind)
+        after = await self.post(ring, later, expect=False)
+        await self.check_paused(ring, after, mark)
+        await self.resume(ring)
+        self.expect_run(after)
+        await self.wait_for_completions()
+        self.check_unused(jobs[error:])
+        self.log_reads(name, ring, jobs + after, since)
+        self.rounds.append((name, jobs + after))
+
+
 class RandomStartChecker(AxiChecker):
     """The protocol checker with the reset check left out at the first rising edge with rst_n low.
 

@@ -63,6 +63,14 @@ def test_harq_code_change():
     run("HarqCodeChangeTest")
 
 
+def test_flush_then_descriptor_error():
+    run("FlushThenDescErrorTest")
+
+
+def test_descriptor_error_then_flush():
+    run("DescErrorThenFlushTest")
+
+
 RAM_CHECK_ISSUE = pytest.mark.known_issue(
     "from this random start state the RAM wrappers' address checks report an address out of range at the first "
     "rising clock edge with rst_n low, where the synchronized reset has not yet cleared the random start values "
