@@ -17,6 +17,7 @@ module kl_jobq
     parameter type dec_rsp_t = kl_dec_rsp_t,
     parameter type enc_req_t = kl_enc_req_t,
     parameter type enc_rsp_t = kl_enc_rsp_t,
+    parameter type hist_event_t = kl_hist_event_t,
     localparam int unsigned IndexBits = 15
 ) (
     input logic clk,
@@ -90,7 +91,11 @@ module kl_jobq
     input  logic     enc_req_ready,
     input  enc_rsp_t enc_rsp,
     input  logic     enc_rsp_valid,
-    output logic     enc_rsp_ready
+    output logic     enc_rsp_ready,
+
+    output hist_event_t hist_event,
+    output logic        hist_event_valid,
+    input  logic        hist_event_ready
 );
 
   localparam int unsigned RingRoom = 4;
@@ -125,6 +130,7 @@ module kl_jobq
   logic [JOBS-1:0][CTX_BITS-1:0] ctx_q;
   kl_status_t [JOBS-1:0] status_q;
   logic [JOBS-1:0] combined_q;
+  logic [JOBS-1:0] added_q;
   logic [JOBS-1:0][ITER_BITS-1:0] iters_q;
   logic [JOBS-1:0][WEIGHT_BITS-1:0] weight_q;
   logic [JOBS-1:0] uses_code_q;
@@ -197,6 +203,7 @@ module kl_jobq
   kl_job_t retire_job;
   logic retire_err;
   logic [JOBS-1:0] done_mask;
+  logic [JOBS-1:0] job_counted;
   logic unused_fields;
 
   assign unused_fields = ^{
@@ -567,6 +574,7 @@ module kl_jobq
       out_addr_q[arrive_job] <= arrive_desc.out_addr;
       status_q[arrive_job] <= arrive_status;
       combined_q[arrive_job] <= 1'b0;
+      added_q[arrive_job] <= 1'b0;
       iters_q[arrive_job] <= '0;
       weight_q[arrive_job] <= '0;
     end
@@ -579,6 +587,7 @@ module kl_jobq
     end
     if (load_rsp_valid) begin
       combined_q[load_job] <= load_rsp.combined;
+      added_q[load_job] <= load_rsp.added;
       if (!load_ok) begin
         status_q[load_job] <= load_rsp.status == KL_ST_OK ? KL_ST_ABORTED : load_rsp.status;
       end
@@ -641,6 +650,7 @@ module kl_jobq
       .cpl_reset    (cpl_reset),
       .cpl_head     (cpl_head),
       .job_done     (done_mask),
+      .event_ready  (hist_event_ready),
       .take_valid   (take_valid),
       .take_job     (take_job),
       .take_record  (take_record),
@@ -657,6 +667,24 @@ module kl_jobq
       .wr_rsp_valid (cpl_wr_rsp_valid),
       .wr_rsp_ready (cpl_wr_rsp_ready)
   );
+
+  // histogram event, in the cycle the record is taken
+  always_comb begin
+    for (int unsigned job = 0; job < JOBS; job++) begin
+      job_counted[job] = !encode_q[job] &&
+          (status_q[job] == KL_ST_OK || status_q[job] == KL_ST_DECODE_FAIL);
+    end
+  end
+
+  assign hist_event_valid = take_valid && job_counted[take_job];
+
+  always_comb begin
+    hist_event = '0;
+    hist_event.code = code_q[take_job];
+    hist_event.fail = status_q[take_job] == KL_ST_DECODE_FAIL;
+    hist_event.iters = iters_q[take_job];
+    hist_event.added = added_q[take_job];
+  end
 
   assign cpl_written   = retire_valid;
   assign cpl_write_err = retire_valid && retire_err;
@@ -736,6 +764,27 @@ module kl_jobq
     ) == JOB_FETCH)
     else $error("kl_jobq: job %0d left without a completion record", job);
   end
+
+  // histogram events
+  assert property (@(posedge clk) disable iff (!rst_n) hist_event_valid |-> hist_event_ready)
+  else $error("kl_jobq: histogram event offered while the histogram unit cannot take it");
+
+  assert property (@(posedge clk) disable iff (!rst_n) hist_event_valid |-> take_valid &&
+      state_q[take_job] == JOB_DONE && !encode_q[take_job] &&
+      (take_record.status == 8'(KL_ST_OK) || take_record.status == 8'(KL_ST_DECODE_FAIL)))
+  else $error("kl_jobq: histogram event without a decode record to count");
+
+  assert property (@(posedge clk) disable iff (!rst_n) take_valid && !encode_q[take_job] &&
+      (take_record.status == 8'(KL_ST_OK) || take_record.status == 8'(KL_ST_DECODE_FAIL)) |->
+      hist_event_valid && hist_event.code == code_q[take_job] &&
+      hist_event.iters == take_record.iters &&
+      hist_event.fail == (take_record.status == 8'(KL_ST_DECODE_FAIL)))
+  else $error("kl_jobq: decode record of job %0d started without its histogram event", take_job);
+
+  assert property (@(posedge clk) disable iff (!rst_n) take_valid && (encode_q[take_job] ||
+      (take_record.status != 8'(KL_ST_OK) && take_record.status != 8'(KL_ST_DECODE_FAIL))) |->
+      !hist_event_valid)
+  else $error("kl_jobq: histogram event for a record that is not counted, job %0d", take_job);
 
   // the late room never lets a ring fetch past its share
   for (genvar ring = 0; ring < RINGS; ring++) begin : g_room_check

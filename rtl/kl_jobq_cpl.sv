@@ -1,5 +1,6 @@
 // Completion writer. Done jobs are taken round robin while the completion ring is enabled
-// and has a free entry, and each record is written as one 16-byte beat at the producer index.
+// and has a free entry and the histogram unit is ready, and each record is written as one
+// 16-byte beat at the producer index.
 // Several writes can be out at once, and since they share one write ID their responses return
 // in order, so we advance CPL_HEAD and retire the job one response at a time. A CPL_SIZE write
 // restarts the ring at index 0, and writes still out at that moment retire without moving the
@@ -27,6 +28,7 @@ module kl_jobq_cpl
     output logic     [IndexBits-1:0] cpl_head,
 
     input  logic    [JOBS-1:0] job_done,
+    input  logic    event_ready,
     output logic    take_valid,
     output kl_job_t take_job,
     input  kl_cpl_t take_record,
@@ -83,12 +85,15 @@ module kl_jobq_cpl
   // ring space, counting records taken but not yet answered
   assign index_mask = IndexBits'((1 << cpl_size) - 1);
   assign issue_next = (issue_q + 1'b1) & index_mask;
-  assign ring_full  = issue_next == (cpl_tail & index_mask);
-  assign take_ready = room_q && cpl_enable && writes_q < WriteBits'(MaxWrites) && !addr_valid_q;
+  assign ring_full = issue_next == (cpl_tail & index_mask);
+  assign take_ready = room_q && cpl_enable && writes_q < WriteBits'(MaxWrites) && !addr_valid_q &&
+      event_ready;
 
   // The room check is registered to keep the ring registers off the take path. It lags the
   // issue index by a cycle, but a take always sets addr_valid_q, which covers that cycle.
   // ENABLE also gates the take directly, so no record is taken in the cycle after it clears.
+  // The histogram unit's ready comes from its own register and gates every take, because
+  // an event must go out in the cycle its record starts.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room_q <= 1'b0;
@@ -236,6 +241,9 @@ module kl_jobq_cpl
 
   assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> take_ready)
   else $error("kl_jobq_cpl: record taken while the ring cannot take it");
+
+  assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> event_ready)
+  else $error("kl_jobq_cpl: record taken while the histogram unit cannot take an event");
 
   assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> cpl_enable)
   else $error("kl_jobq_cpl: record taken while the completion ring is disabled");

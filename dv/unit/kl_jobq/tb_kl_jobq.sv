@@ -70,7 +70,11 @@ module tb_kl_jobq
     input  logic        enc_req_ready,
     input  kl_enc_rsp_t enc_rsp,
     input  logic        enc_rsp_valid,
-    output logic        enc_rsp_ready
+    output logic        enc_rsp_ready,
+
+    output kl_hist_event_t hist_event,
+    output logic           hist_event_valid,
+    input  logic           hist_event_ready
 );
 
   localparam int unsigned IndexBits = 15;
@@ -256,7 +260,10 @@ module tb_kl_jobq
       .enc_req_ready     (enc_req_ready),
       .enc_rsp           (enc_rsp),
       .enc_rsp_valid     (enc_rsp_valid),
-      .enc_rsp_ready     (enc_rsp_ready)
+      .enc_rsp_ready     (enc_rsp_ready),
+      .hist_event        (hist_event),
+      .hist_event_valid  (hist_event_valid),
+      .hist_event_ready  (hist_event_ready)
   );
 
 endmodule

@@ -7,7 +7,7 @@ from pathlib import Path
 import cocotb
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, Lock, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, Lock, ReadOnly, Timer
 from cocotb.utils import get_sim_time
 
 import kl_sim
@@ -74,6 +74,7 @@ ENC_RSP = Struct(("job", 3), ("status", 4))
 SLOT_INV = Struct(("valid", 1), ("slot", 5))
 ABORT = Struct(("valid", 1), ("job", 3))
 CTX_FREE = Struct(("valid", 1), ("ctx", 2))
+HIST_EVENT = Struct(("code", 4), ("fail", 1), ("iters", 5), ("added", 1))
 
 
 def cycle_now():
@@ -172,6 +173,9 @@ class Env:
         self.enc_stall = False
         self.dec_stall = False
         self.ready_chance = 0.8
+        self.hist_rng = random.Random(seed + 1)
+        self.hist_ready_chance = 1.0
+        self.hist_hold = False
 
         # what the units saw
         self.aborted = set()
@@ -190,6 +194,8 @@ class Env:
         self.dec_requests = []
         self.job_tag = {}
         self.ctx_owner = {}
+        self.load_added = {}
+        self.takes = {}
 
         # software view
         self.ring_size = [4] * job.RINGS
@@ -237,13 +243,13 @@ class Env:
         for name in ("desc_rd_req_ready", "desc_rd_data", "desc_rd_data_valid", "cpl_wr_req_ready",
                      "cpl_wr_data_ready", "cpl_wr_rsp", "cpl_wr_rsp_valid", "dma_busy", "load_req_ready",
                      "load_rsp", "load_rsp_valid", "slot_valid", "dec_req_ready", "ctx_free", "dec_rsp",
-                     "dec_rsp_valid", "enc_req_ready", "enc_rsp", "enc_rsp_valid"):
+                     "dec_rsp_valid", "enc_req_ready", "enc_rsp", "enc_rsp_valid", "hist_event_ready"):
             getattr(dut, name).value = 0
 
     async def start(self, code_names=("n192_r12",)):
         await self.reset()
         for proc in (self.desc_reader, self.cpl_writer, self.ratematch, self.decoder, self.encoder,
-                     self.busy_line, self.consumer):
+                     self.busy_line, self.consumer, self.hist_sink):
             cocotb.start_soon(proc())
         await ClockCycles(self.dut.clk, 800)
         for index, name in enumerate(code_names):
@@ -508,16 +514,20 @@ class Env:
             for job_id, entry in list(loading.items()):
                 if entry["done_at"] <= now:
                     del loading[job_id]
+                    added = 0
                     if entry["aborted"]:
                         status, combined = job.ABORTED, 0
                     elif entry["in_addr"] in self.read_errors:
                         status, combined = job.READ_ERR, 0
                     else:
                         status, combined = job.OK, 1
+                        added = int(bool(entry["combine"]) and bool(self.slot_valid >> entry["slot"] & 1))
                         self.slot_valid |= 1 << entry["slot"]
                     if status != job.OK:
                         self.ctx_owner.pop(entry["ctx"], None)
-                    answers.append(dict(job=job_id, ctx=entry["ctx"], status=status, combined=combined))
+                    self.load_added[entry["tag"]] = added
+                    answers.append(dict(job=job_id, ctx=entry["ctx"], status=status, combined=combined,
+                                        added=added))
 
             if answers:
                 dut.load_rsp.value = LOAD_RSP.pack(**answers.popleft())
@@ -621,6 +631,33 @@ class Env:
             else:
                 dut.enc_rsp_valid.value = 0
 
+    # histogram unit, with a ready from a register
+    async def hist_sink(self):
+        dut = self.dut
+        take = dut.u_jobq.take_valid
+        record = dut.u_jobq.take_record
+        while True:
+            await FallingEdge(dut.clk)
+            ready = not self.hist_hold and (self.hist_ready_chance >= 1.0 or
+                                            self.hist_rng.random() < self.hist_ready_chance)
+            dut.hist_event_ready.value = int(ready)
+            await ReadOnly()
+            if dut.rst_n.value != 1:
+                continue
+            taken = take.value == 1
+            valid = dut.hist_event_valid.value == 1
+            if valid and not ready:
+                self.fail("histogram event while hist_event_ready is low")
+            if taken and not ready:
+                self.fail("record started while hist_event_ready is low")
+            if valid and not taken:
+                self.fail("histogram event with no record started")
+            if taken:
+                started = job.Completion.unpack(int(record.value).to_bytes(16, "little"))
+                event = HIST_EVENT.unpack(dut.hist_event.value) if valid else None
+                key = (started.ring, started.index, started.tag)
+                self.takes.setdefault(key, []).append(dict(cycle=cycle_now(), event=event))
+
     # expectations
     def expected(self, desc):
         """Record fields the job should complete with, from the model and the units' rules."""
@@ -670,10 +707,28 @@ class Env:
                        weight=record.weight)
             if got != want:
                 self.fail(f"tag {tag}: record {got}, expected {want}")
+            self.check_event(tag, want)
         known = {(ring, index, tag) for tag, (ring, index, _) in self.posted.items()}
         for key, found in self.records.items():
             if key not in known and key[2] != 0:
                 self.fail(f"record for {key} that was never posted")
+
+    def check_event(self, tag, want):
+        """The record of tag was started once, with an event exactly when it is a counted decode."""
+        ring, index, desc = self.posted[tag]
+        takes = self.takes.get((ring, index, tag), [])
+        if len(takes) != 1:
+            self.fail(f"tag {tag}: record started {len(takes)} times")
+            return
+        event = takes[0]["event"]
+        if desc.op != job.DECODE or want["status"] not in (job.OK, job.DECODE_FAIL):
+            if event is not None:
+                self.fail(f"tag {tag} with status {want['status']}: histogram event {event}")
+            return
+        expect = dict(code=desc.code, fail=int(want["status"] == job.DECODE_FAIL), iters=want["iterations"],
+                      added=self.load_added.get(tag, 0))
+        if event != expect:
+            self.fail(f"tag {tag}: histogram event {event}, expected {expect}")
 
     def check_slot_order(self):
         """Loads of one HARQ slot never overlap and follow the order the descriptors were read."""
@@ -706,6 +761,7 @@ def collect_ring_dispatch(env):
 @cocotb.test(timeout_time=200_000 * CLK_NS, timeout_unit="ns")
 async def random_traffic(dut):
     env = Env(dut, seed=101, latency=60)
+    env.hist_ready_chance = 0.7
     await env.start()
     await env.setup_rings(ring_size=4, cpl_size=3)
     rng = random.Random(5)
@@ -1315,6 +1371,138 @@ async def reset_in_traffic(dut):
     await env.post(2, descs)
     await env.wait_records(8)
     env.check_once([d.tag for d in descs])
+    env.assert_clean()
+
+
+def events_of(env, tags):
+    found = []
+    for tag in tags:
+        ring, index, _ = env.posted[tag]
+        found += [take["event"] for take in env.takes.get((ring, index, tag), []) if take["event"] is not None]
+    return found
+
+
+@cocotb.test(timeout_time=120_000 * CLK_NS, timeout_unit="ns")
+async def hist_events(dut):
+    """A histogram event for every OK or DECODE_FAIL decode record, with its code, iterations and
+    load kind, and none for any other record, while hist_event_ready drops at random."""
+    env = Env(dut, seed=67, latency=40)
+    env.hist_ready_chance = 0.6
+    await env.start()
+    await env.load_code(9, codes.load("n288_r23"))
+    await env.setup_rings(enable=(0, 1, 2))
+    overrides = {}
+
+    # decodes on two codes, every third one failing
+    decodes = [env.descriptor(slot=n, code=(0, 9, 9)[n % 3]) for n in range(12)]
+    await env.post(0, decodes)
+    tags = [d.tag for d in decodes]
+
+    # records that are not counted
+    encode = env.descriptor(op=job.ENCODE)
+    bad_desc = env.descriptor(e_bits=0)
+    bad_code = env.descriptor(code=UNUSED_CODE)
+    read_error = env.descriptor(slot=12)
+    env.read_errors.add(read_error.in_addr)
+    write_error = env.descriptor(slot=13)
+    env.write_errors.add(write_error.out_addr)
+    holder = env.descriptor(slot=20)
+    aborted = env.descriptor(slot=20)
+    env.load_cycles[holder.tag] = 600
+    others = [encode, bad_desc, bad_code, read_error, write_error, holder, aborted]
+    await env.post(1, others)
+    waiting_addr = env.desc_addr(1, env.posted[aborted.tag][1])
+    while not (any(load["tag"] == holder.tag for load in env.loads) and
+               any(addr == waiting_addr for _, addr in env.desc_arrivals)):
+        await ClockCycles(dut.clk, 10)
+    await ClockCycles(dut.clk, 20)
+    await env.abort(aborted.tag)
+    overrides[aborted.tag] = dict(status=job.ABORTED, combined=0, iterations=0, weight=0)
+    tags += [d.tag for d in others]
+
+    flushed = [env.descriptor(slot=n) for n in (14, 15)]
+    await env.post(3, flushed)
+    await env.lite.write(job.FLUSH, 0b1000)
+    for desc in flushed:
+        overrides[desc.tag] = dict(status=job.FLUSHED, combined=0, iterations=0, weight=0)
+    tags += [d.tag for d in flushed]
+
+    desc_error = env.descriptor(slot=16)
+    env.desc_errors.add(env.desc_addr(2, env.ring_head[2]))
+    await env.post(2, [desc_error])
+    del env.posted[desc_error.tag]
+    await wait_tags(env, tags, limit=30_000)
+    error_takes = env.takes.get((2, 0, 0), [])
+    assert len(error_takes) == 1 and error_takes[0]["event"] is None, f"DESC_ERR record started as {error_takes}"
+
+    # the load's kind: a NEW copies, a COMBINE on a valid slot adds, one on an invalidated slot copies
+    first = env.descriptor(slot=10)
+    second = env.descriptor(slot=10, combine=1)
+    await env.post(1, [first, second])
+    await wait_tags(env, [first.tag, second.tag])
+    await env.lite.write(job.SLOT_INVALIDATE, 10)
+    third = env.descriptor(slot=10, combine=1)
+    await env.post(1, [third])
+    await wait_tags(env, [third.tag])
+    kinds = [env.load_added[d.tag] for d in (first, second, third)]
+    assert kinds == [0, 1, 0], f"loads added {kinds}"
+    tags += [first.tag, second.tag, third.tag]
+    assert [event["added"] for event in events_of(env, [first.tag, second.tag, third.tag])] == [0, 1, 0]
+
+    # a record whose write fails keeps its event
+    await ClockCycles(dut.clk, 300)
+    head = await env.lite.read(job.CPL_HEAD)
+    env.cpl_errors.add(CPL_BASE + 16 * head)
+    lost = env.descriptor(slot=17, code=9)
+    await env.post(0, [lost])
+    for _ in range(200):
+        if await env.lite.read(job.IRQ_STATUS) & 0b010:
+            break
+        await ClockCycles(dut.clk, 20)
+    assert await env.lite.read(job.IRQ_STATUS) & 0b010, "CPL_WRITE_ERR not set"
+    status, iters, _ = decode_result(lost.tag)
+    assert events_of(env, [lost.tag]) == [dict(code=9, fail=int(status == job.DECODE_FAIL), iters=iters, added=0)]
+
+    await ClockCycles(dut.clk, 300)
+    env.check_once(tags, overrides)
+    counted = events_of(env, tags)
+    fails = [event for event in counted if event["fail"]]
+    env.assert_clean()
+    assert len(counted) == 16 and len(fails) == 4, f"{len(counted)} events, {len(fails)} failures"
+    assert {event["code"] for event in fails} == {0, 9}
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=60_000 * CLK_NS, timeout_unit="ns")
+async def hist_ready_holds_records(dut):
+    """No record of any kind starts while hist_event_ready is low, and the waiting records start
+    once it rises, each decode with its event."""
+    env = Env(dut, seed=71, latency=30)
+    env.ready_chance = 1.0
+    await env.start()
+    await env.setup_rings()
+    env.hist_hold = True
+    descs = [env.descriptor(slot=4), env.descriptor(op=job.ENCODE), env.descriptor(slot=5)]
+    tags = [d.tag for d in descs]
+    await env.post(0, descs)
+    for _ in range(400):
+        if bin(int(dut.u_jobq.done_mask.value)).count("1") == len(descs):
+            break
+        await ClockCycles(dut.clk, 10)
+    else:
+        raise AssertionError("jobs not done")
+    await ClockCycles(dut.clk, 200)
+    assert not env.takes, f"records started while held: {env.takes}"
+    assert await env.lite.read(job.CPL_HEAD) == 0
+
+    released = cycle_now()
+    env.hist_hold = False
+    await wait_tags(env, tags)
+    for tag in tags:
+        ring, index, _ = env.posted[tag]
+        assert env.takes[(ring, index, tag)][0]["cycle"] >= released
+    env.check_once(tags)
+    assert len(events_of(env, tags)) == 2
     env.assert_clean()
 
 

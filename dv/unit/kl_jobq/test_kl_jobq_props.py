@@ -13,6 +13,8 @@ from test_kl_jobq import (  # noqa: F401
     descriptor_read_error,
     flush_racing_dispatch,
     flush_then_read_error,
+    hist_events,
+    hist_ready_holds_records,
     random_traffic,
     read_error_then_flush,
     reset_in_traffic,
