@@ -376,7 +376,7 @@ CPL_HEAD still advances over them in ring order.
 A flushed descriptor is still read, so that its record carries its TAG, but
 nothing else of it is used. After a descriptor read error, the reads already
 issued behind it on the same ring are dropped and issued again once software
-re-enables the ring. The command registers ABORT, FLUSH and SLOT_INVALIDATE act
+re-enables the ring, or at once where they lie in a flushed range. The command registers ABORT, FLUSH and SLOT_INVALIDATE act
 only when the byte that holds their field is written (bytes 0 and 1 for the
 tag of ABORT, byte 0 for the others, byte 0 or 1 for HIST_CLEAR).
 
@@ -425,6 +425,15 @@ Flush of a ring                                       Every descriptor from RING
                                                       A register write acts in the cycle after its AW and
                                                       W have both been accepted, or later while an
                                                       earlier register access is still being answered
+Descriptor read error inside a flushed range          The descriptor completes DESC_ERR with TAG 0 and
+                                                      the ring's ENABLE is cleared. The rest of the range
+                                                      is read again and completes FLUSHED without waiting
+                                                      for the ring to be re-enabled, including a read
+                                                      that had left before the FLUSH write and was
+                                                      dropped by the error
+FLUSH while a read error has paused the ring          The range completes FLUSHED while ENABLE is 0.
+                                                      Descriptors posted after the FLUSH write run once
+                                                      software re-enables the ring
 RING_HEAD write during a descriptor fetch             The new value counts from the second cycle
                                                       after the write. No descriptor is read twice
                                                       or skipped
