@@ -518,13 +518,23 @@ base and index, and the descriptor address is added in the two stages after
 it. RING_HEAD reaches the fetch through a register, which is why a RING_HEAD
 write counts from the second cycle after it.
 
+A FLUSH gives each selected ring a range that ends at its RING_HEAD of that
+cycle. The range is held until RING_TAIL reaches its end, not just until the
+fetch does. A descriptor read error inside the range rewinds the fetch to the
+descriptor after the failed one, and because the range is still held, the
+rest is read again as flushed, whether or not software has re-enabled the
+ring. A second FLUSH moves the end to the new RING_HEAD, and a RING_SIZE write
+or reset drops the range.
+
 The completion writer takes done jobs round robin while the completion ring is
 enabled and has a free entry, and writes each record as one 16-byte beat. The
 room check is registered and lags the producer index by a cycle. A take fills
 the writer's address stage, so no record is taken in the cycle after it, and
 the lag never lets two records into one free entry. For example, with one free
 entry and two jobs done in the same cycle, one record is written and the other
-waits until software moves CPL_TAIL.
+waits until software moves CPL_TAIL. The writer also waits while the
+histogram unit's event queue is full, because a decode's count is handed over
+in the cycle its record is taken.
 
 AXI4 manager
 ------------
