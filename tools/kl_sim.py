@@ -143,6 +143,12 @@ def _poppy_commands(toplevel, files, incdirs, defines, parameters, seed, random_
     return [cmd]
 
 
+def _build_root():
+    """Folder of the shared Verilator models: KL_BUILD_DIR, else build/ of the repository."""
+    text = os.environ.get("KL_BUILD_DIR")
+    return _repo_path(text) if text else REPO / "build"
+
+
 def _verilator_version():
     try:
         return subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout.strip()
@@ -180,12 +186,13 @@ def _verilator_build(toplevel, files, incdirs, defines, parameters, env, log, ti
     digest.update("\0".join(build).encode())
     for path in files:
         digest.update(path.read_bytes())
-    cache = REPO / "build" / "verilator" / f"{toplevel}-{digest.hexdigest()[:16]}"
+    cache = _build_root() / "verilator" / f"{toplevel}-{digest.hexdigest()[:16]}"
     cache.mkdir(parents=True, exist_ok=True)
     binary = cache / "obj_dir" / toplevel
     done = cache / "done"
 
-    make = ["make", "-j", str(os.cpu_count() or 2), "-C", "obj_dir", "-f", "Vtop.mk"]
+    jobs = os.environ.get("KL_VERILATOR_JOBS") or str(os.cpu_count() or 2)
+    make = ["make", "-j", jobs, "-C", "obj_dir", "-f", "Vtop.mk"]
     with open(cache / "lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         if done.is_file() and binary.is_file():
