@@ -2,11 +2,14 @@
 // file below, the code table and its entry RAM sit in kl_regs_code, and the interrupt logic
 // in kl_regs_irq. A read takes two stages: the first picks a word inside each register group
 // and the second picks the group, so a read sees the registers as they were in the cycle its
-// request was issued.
+// request was issued. Reads of the histogram window in the upper half of the map are passed
+// on to kl_hist, and the access stays open until its answer comes back.
 module kl_regs
   import kl_pkg::*;
 #(
     parameter kl_cfg_t Cfg = KL_CFG,
+    parameter type hist_rd_req_t = kl_hist_rd_req_t,
+    parameter type hist_rd_rsp_t = kl_hist_rd_rsp_t,
     localparam int unsigned AddrBits = Cfg.axil_addr_bits,
     localparam int unsigned IndexBits = 15
 ) (
@@ -73,12 +76,22 @@ module kl_regs
     input  logic                                    cpl_written,
     input  logic                                    cpl_write_err,
     input  logic                                    desc_err,
-    input  logic                                    idle
+    input  logic                                    idle,
+
+    output kl_hist_ctrl_t             hist_ctrl,
+    output logic                      hist_clear_valid,
+    output logic          [CODES-1:0] hist_clear_mask,
+    output hist_rd_req_t              hist_rd_req,
+    output logic                      hist_rd_req_valid,
+    input  logic                      hist_rd_req_ready,
+    input  hist_rd_rsp_t              hist_rd_rsp,
+    input  logic                      hist_rd_rsp_valid,
+    input  logic                      hist_busy
 );
 
   localparam int unsigned WordBits = AddrBits - 2;
   localparam int unsigned IrqSources = 3;
-  localparam logic [31:0] IdValue = 32'h4B4C_0100;
+  localparam logic [31:0] IdValue = 32'h4B4C_0101;
 
   // word offsets
   localparam logic [WordBits-1:0] RegId = WordBits'('h000 >> 2);
@@ -93,6 +106,8 @@ module kl_regs
   localparam logic [WordBits-1:0] RegSlotInvalidate = WordBits'('h024 >> 2);
   localparam logic [WordBits-1:0] RegSlotValid = WordBits'('h028 >> 2);
   localparam logic [WordBits-1:0] RegCodeValid = WordBits'('h02C >> 2);
+  localparam logic [WordBits-1:0] RegHistCtrl = WordBits'('h030 >> 2);
+  localparam logic [WordBits-1:0] RegHistClear = WordBits'('h034 >> 2);
 
   localparam int unsigned RingBaseLo = 0;
   localparam int unsigned RingBaseHi = 1;
@@ -106,6 +121,7 @@ module kl_regs
     GROUP_CODE,
     GROUP_RING,
     GROUP_CPL,
+    GROUP_HIST,
     GROUP_NONE
   } group_e;
 
@@ -148,6 +164,8 @@ module kl_regs
   logic cpl_enable_q;
   logic [IrqSources-1:0] irq_status;
   logic [31:0] def_iter_new;
+  kl_hist_ctrl_t hist_ctrl_q;
+  logic hist_read_clear_q;
 
   // write side
   logic own_wr;
@@ -169,6 +187,16 @@ module kl_regs
   logic code_rd_req;
   logic code_rd_ack;
   logic [31:0] code_rd_data;
+
+  // histogram window
+  logic hist_ctrl_wr;
+  kl_hist_ctrl_t hist_ctrl_now;
+  logic hist_read_clear_now;
+  logic ar_read_clear_q;
+  logic hist_rd;
+  logic hist_wait_q;
+  logic hist_ack_q;
+  logic [31:0] hist_count_q;
 
   kl_regs_axil #(
       .Cfg(Cfg)
@@ -262,8 +290,12 @@ module kl_regs
       cpl_size_q <= 4'd1;
       cpl_tail_q <= '0;
       cpl_enable_q <= 1'b0;
+      hist_ctrl_q <= '0;
+      hist_read_clear_q <= 1'b0;
     end else begin
       own_wr_ack_q <= own_wr;
+      hist_ctrl_q <= hist_ctrl_now;
+      hist_read_clear_q <= hist_read_clear_now;
 
       if (own_wr && wr_group == GROUP_GENERAL) begin
         unique case (wr_word)
@@ -380,6 +412,26 @@ module kl_regs
     slot_inv_slot <= reg_wr_data[SLOT_BITS-1:0];
   end
 
+  // histogram control and clear
+  // HIST_CTRL and HIST_CLEAR reach kl_hist in the cycle the write acts, not a cycle later,
+  // because an event taken in that cycle must already see them.
+  assign hist_ctrl_wr = own_wr && wr_group == GROUP_GENERAL && wr_word == RegHistCtrl &&
+      reg_wr_strb[0];
+  always_comb begin
+    hist_ctrl_now = hist_ctrl_q;
+    hist_read_clear_now = hist_read_clear_q;
+    if (hist_ctrl_wr) begin
+      hist_ctrl_now.enable = reg_wr_data[0];
+      hist_ctrl_now.filter = reg_wr_data[2:1];
+      hist_read_clear_now  = reg_wr_data[3];
+    end
+  end
+  assign hist_ctrl = hist_ctrl_now;
+
+  assign hist_clear_valid = own_wr && wr_group == GROUP_GENERAL && wr_word == RegHistClear &&
+      |reg_wr_strb[1:0];
+  assign hist_clear_mask = reg_wr_data[CODES-1:0] & wr_mask[CODES-1:0];
+
   // interrupts
   kl_regs_irq #(
       .Cfg(Cfg)
@@ -431,11 +483,12 @@ module kl_regs
   // reads, first stage
   assign code_rd_req = reg_rd_req && rd_group == GROUP_CODE;
   assign own_rd = reg_rd_req && rd_group != GROUP_CODE;
+  assign hist_rd = reg_rd_req && rd_word[WordBits-1];
 
   always_comb begin
     unique case (rd_word[3:0])
       RegId[3:0]: general_word = IdValue;
-      RegStatus[3:0]: general_word = {31'b0, idle};
+      RegStatus[3:0]: general_word = {30'b0, hist_busy, idle};
       RegDefIter[3:0]: general_word = 32'(def_iter_q);
       RegCnpOffset[3:0]: general_word = 32'(cnp_offset_q);
       RegIrqStatus[3:0]: general_word = 32'(irq_status);
@@ -443,6 +496,8 @@ module kl_regs
       RegIrqCoalesce[3:0]: general_word = {coalesce_timer_q, 8'b0, coalesce_count_q};
       RegSlotValid[3:0]: general_word = 32'(slot_valid);
       RegCodeValid[3:0]: general_word = 32'(code_valid);
+      RegHistCtrl[3:0]:
+      general_word = {28'b0, hist_read_clear_q, hist_ctrl_q.filter, hist_ctrl_q.enable};
       default: general_word = '0;
     endcase
   end
@@ -479,11 +534,47 @@ module kl_regs
       rd_group_q <= GROUP_NONE;
       rd_ring_q <= '0;
     end else begin
-      own_rd_ack_q <= own_rd;
+      own_rd_ack_q <= own_rd && !rd_word[WordBits-1];
       if (reg_rd_req) begin
-        rd_group_q <= rd_group;
+        rd_group_q <= rd_word[WordBits-1] ? GROUP_HIST : rd_group;
         rd_ring_q  <= rd_ring;
       end
+    end
+  end
+
+  // window reads, with READ_CLEAR as of the AR handshake
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_read_clear_q <= 1'b0;
+      hist_rd_req_valid <= 1'b0;
+      hist_wait_q <= 1'b0;
+      hist_ack_q <= 1'b0;
+    end else begin
+      if (s_axil_arvalid && s_axil_arready) begin
+        ar_read_clear_q <= hist_read_clear_now;
+      end
+      if (hist_rd) begin
+        hist_rd_req_valid <= 1'b1;
+      end else if (hist_rd_req_ready) begin
+        hist_rd_req_valid <= 1'b0;
+      end
+      if (hist_rd) begin
+        hist_wait_q <= 1'b1;
+      end else if (hist_rd_rsp_valid) begin
+        hist_wait_q <= 1'b0;
+      end
+      hist_ack_q <= hist_rd_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hist_rd) begin
+      hist_rd_req.code  <= rd_word[HIST_BIN_BITS+:CODE_BITS];
+      hist_rd_req.bin   <= rd_word[HIST_BIN_BITS-1:0];
+      hist_rd_req.clear <= ar_read_clear_q;
+    end
+    if (hist_rd_rsp_valid) begin
+      hist_count_q <= hist_rd_rsp.count;
     end
   end
 
@@ -502,11 +593,12 @@ module kl_regs
       GROUP_CODE: reg_rd_data = code_rd_data;
       GROUP_RING: reg_rd_data = ring_q[rd_ring_q];
       GROUP_CPL: reg_rd_data = cpl_q;
+      GROUP_HIST: reg_rd_data = hist_count_q;
       default: reg_rd_data = '0;
     endcase
   end
 
-  assign reg_rd_ack = own_rd_ack_q || code_rd_ack;
+  assign reg_rd_ack = own_rd_ack_q || code_rd_ack || hist_ack_q;
   assign reg_wr_ack = own_wr_ack_q || code_wr_ack;
 
   // outputs to the job queue
@@ -525,7 +617,9 @@ module kl_regs
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
-  assert property (@(posedge clk) disable iff (!rst_n) !(own_rd_ack_q && code_rd_ack))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {own_rd_ack_q, code_rd_ack, hist_ack_q}
+  ))
   else $error("kl_regs: two read acknowledges in one cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n) !(own_wr_ack_q && code_wr_ack))
@@ -538,6 +632,25 @@ module kl_regs
   assert property (@(posedge clk) disable iff (!rst_n)
       ring_reset != '0 |-> (ring_reset & ring_enable_q) == '0)
   else $error("kl_regs: ring size changed while the ring is enabled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hist_rd_req_valid && !hist_rd_req_ready |=> hist_rd_req_valid && $stable(
+      hist_rd_req
+  ))
+  else $error("kl_regs: window read request dropped or changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) hist_rd_rsp_valid |-> hist_wait_q)
+  else $error("kl_regs: window read answered while none is outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n) hist_rd_req_valid |-> hist_wait_q)
+  else $error("kl_regs: window read request without an open access");
+
+  // a clear never overtakes a window read that was accepted before it
+  assert property (@(posedge clk) disable iff (!rst_n) hist_clear_valid |-> !hist_wait_q)
+  else $error("kl_regs: histogram clear while a window read is outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n) hist_rd |-> !hist_wait_q)
+  else $error("kl_regs: second window read while one is outstanding");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -17,6 +17,8 @@
 #define KL_SLOT_INVALIDATE  0x024u
 #define KL_SLOT_VALID       0x028u
 #define KL_CODE_VALID       0x02Cu
+#define KL_HIST_CTRL        0x030u
+#define KL_HIST_CLEAR       0x034u
 #define KL_CODE_SEL         0x040u
 #define KL_CODE_DIM         0x044u
 #define KL_CODE_RM          0x048u
@@ -37,6 +39,7 @@
 #define KL_CPL_HEAD         0x28Cu
 #define KL_CPL_TAIL         0x290u
 #define KL_CPL_CTRL         0x294u
+#define KL_HIST(c, b)       (0x800u + 0x80u * (uint32_t)(c) + 4u * (uint32_t)(b))
 
 /* Sizes */
 #define KL_RINGS            4u
@@ -47,9 +50,10 @@
 #define KL_MAX_E            9216u
 #define KL_DESC_BYTES       32u
 #define KL_CPL_BYTES        16u
+#define KL_HIST_BINS        32u
 
 /* ID */
-#define KL_ID_VALUE         0x4B4C0100u
+#define KL_ID_VALUE         0x4B4C0101u
 #define KL_ID_MAGIC_SHIFT   16u
 #define KL_ID_MAGIC_MASK    0xFFFF0000u
 #define KL_ID_MAJOR_SHIFT   8u
@@ -58,13 +62,14 @@
 #define KL_ID_MINOR_MASK    0x000000FFu
 
 /* STATUS */
-#define KL_STATUS_IDLE      0x00000001u
+#define KL_STATUS_IDLE       0x00000001u
+#define KL_STATUS_HIST_BUSY  0x00000002u
 
 /* DEF_ITER and CNP_OFFSET */
 #define KL_DEF_ITER_MASK    0x0000001Fu
 #define KL_DEF_ITER_RESET   10u
 #define KL_CNP_OFFSET_MASK  0x000000FFu
-#define KL_CNP_OFFSET_RESET 12u
+#define KL_CNP_OFFSET_RESET 3u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define KL_IRQ_CPL            0x00000001u
@@ -82,6 +87,22 @@
 #define KL_ABORT_TAG_MASK        0x0000FFFFu
 #define KL_FLUSH_RING(r)         (1u << (r))
 #define KL_SLOT_INVALIDATE_MASK  0x0000001Fu
+
+/* HIST_CTRL */
+#define KL_HIST_CTRL_ENABLE        0x00000001u
+#define KL_HIST_CTRL_FILTER_SHIFT  1u
+#define KL_HIST_CTRL_FILTER_MASK   0x00000006u
+#define KL_HIST_CTRL_READ_CLEAR    0x00000008u
+#define KL_HIST_FILTER_ALL         0u
+#define KL_HIST_FILTER_FIRST       1u
+#define KL_HIST_FILTER_COMBINED    2u
+
+/* HIST_CLEAR */
+#define KL_HIST_CLEAR_CODE(c)      (1u << (c))
+#define KL_HIST_CLEAR_ALL          0x0000FFFFu
+
+/* HIST bins: 1 to 30 count OK decodes by iterations, 31 counts DECODE_FAIL */
+#define KL_HIST_BIN_FAIL           31u
 
 /* CODE_DIM */
 #define KL_CODE_DIM_Z_SHIFT   0u

@@ -25,6 +25,25 @@ GF = galois.GF(2**6, irreducible_poly="x^6+x+1")
 # CODE_ENTRY reads wait for the RAM clear after reset: 768 cycles
 CLEAR_CYCLES = 800
 
+# histogram registers, from the interface specification
+HIST_CTRL = 0x030
+HIST_CLEAR = 0x034
+HIST_BASE = 0x800
+HIST_CODE_STRIDE = 0x80
+HIST_BINS = 32
+HIST_CTRL_MASK = 0xF
+STATUS_HIST_BUSY = 0x2
+
+# a window read is answered within 16 cycles of its AR handshake
+WINDOW_READ_CYCLES = 16
+
+
+class Registers(job.Registers):
+    """The register model with HIST_CTRL, which it does not hold, and HIST_CLEAR, which reads 0."""
+
+    RESET = {**job.Registers.RESET, HIST_CTRL: 0}
+    MASKS = {**job.Registers.MASKS, HIST_CTRL: HIST_CTRL_MASK}
+
 # kl_code_t fields from the least significant end
 CODE_FIELDS = [
     ("closing", 6),
@@ -145,12 +164,83 @@ def quiet_inputs(dut):
     dut.cpl_write_err.value = 0
     dut.desc_err.value = 0
     dut.idle.value = 1
+    dut.hist_rd_req_ready.value = 0
+    dut.hist_rd_rsp.value = 0
+    dut.hist_rd_rsp_valid.value = 0
+    dut.hist_busy.value = 0
+
+
+class HistStandIn:
+    """kl_hist's register side: counters per code and bin, window reads with an optional clear, HIST_CLEAR.
+
+    Requests are taken with a random ready, held low for at most max_wait cycles, and answered
+    with a one-cycle pulse after a random latency of up to max_latency cycles. Every request
+    and clear is logged with its cycle, which counts rising clock edges, so a value driven on a
+    falling edge and one sampled there carry the same cycle.
+    """
+
+    def __init__(self, dut, seed=5, max_wait=2, max_latency=6, ready_rate=0.6):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.max_wait = max_wait
+        self.min_latency = 1
+        self.max_latency = max_latency
+        self.ready_rate = ready_rate
+        self.counts = {}
+        self.cycle = 0
+        self.requests = []
+        self.clears = []
+        self.failures = []
+        cocotb.start_soon(self._count())
+        cocotb.start_soon(self._run())
+
+    def value(self, code, bin_index):
+        return self.counts.get((code, bin_index), 0)
+
+    async def _count(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    async def _run(self):
+        dut = self.dut
+        answers = []
+        waited = 0
+        while True:
+            await FallingEdge(dut.clk)
+            dut.hist_rd_rsp_valid.value = 0
+            if answers and answers[0][0] <= self.cycle:
+                _, count = answers.pop(0)
+                dut.hist_rd_rsp.value = count
+                dut.hist_rd_rsp_valid.value = 1
+            ready = int(self.rng.random() < self.ready_rate or waited >= self.max_wait)
+            dut.hist_rd_req_ready.value = ready
+            await ReadOnly()
+            waited = waited + 1 if dut.hist_rd_req_valid.value == 1 and not ready else 0
+            # a read and a clear in the same cycle: the read goes first
+            if ready and dut.hist_rd_req_valid.value == 1:
+                request = int(dut.hist_rd_req.value)
+                code, bin_index, clear = request >> 6, (request >> 1) & 0x1F, request & 1
+                self.requests.append((self.cycle, code, bin_index, clear))
+                count = self.value(code, bin_index)
+                if clear and bin_index != 0:
+                    self.counts[(code, bin_index)] = 0
+                if answers:
+                    self.failures.append(f"cycle {self.cycle}: second window read while one is outstanding")
+                answers.append((self.cycle + self.rng.randint(self.min_latency, self.max_latency), count))
+            if dut.hist_clear_valid.value == 1:
+                mask = int(dut.hist_clear_mask.value)
+                self.clears.append((self.cycle, mask))
+                for code, bin_index in list(self.counts):
+                    if mask >> code & 1:
+                        self.counts[(code, bin_index)] = 0
 
 
 async def start(dut, clear=True):
     lite = Lite(dut)
     lite.idle()
     quiet_inputs(dut)
+    dut._hist = HistStandIn(dut)
     await start_reset(dut)
     cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start(start_high=False))
     await ClockCycles(dut.clk, 3)
@@ -166,8 +256,12 @@ def all_addresses():
     for ring in range(job.RINGS):
         addresses += [0x200 + ring * job.RING_STRIDE + 4 * reg for reg in range(8)]
     addresses += list(range(0x280, 0x2A0, 4))
-    addresses += [0x060, 0x0FC, 0x1C0, 0x1FC, 0x2A0, 0x3FC, 0xFFC]
+    addresses += [0x060, 0x0FC, 0x1C0, 0x1FC, 0x2A0, 0x3FC, 0x7FC, 0x800, 0xFFC]
     return addresses
+
+
+def hist_address(code, bin_index):
+    return HIST_BASE + HIST_CODE_STRIDE * code + 4 * bin_index
 
 
 def model_read(model, addr):
@@ -178,7 +272,7 @@ def model_read(model, addr):
 @cocotb.test(timeout_time=12_000 * CLK_NS, timeout_unit="ns")
 async def reset_values_and_access(dut):
     lite = await start(dut)
-    model = job.Registers()
+    model = Registers()
 
     for addr in all_addresses():
         assert await lite.read(addr) == model_read(model, addr), f"reset value at {addr:#05x}"
@@ -199,7 +293,7 @@ async def reset_values_and_access(dut):
 @cocotb.test(timeout_time=4_000 * CLK_NS, timeout_unit="ns")
 async def cpl_size_access(dut):
     lite = await start(dut, clear=False)
-    model = job.Registers()
+    model = Registers()
     for pattern in (0x0000_0007, 0xFFFF_FFFF):
         await lite.write(job.CPL_SIZE, pattern)
         model.write(job.CPL_SIZE, pattern)
@@ -209,7 +303,7 @@ async def cpl_size_access(dut):
 @cocotb.test(timeout_time=6_000 * CLK_NS, timeout_unit="ns")
 async def byte_strobes(dut):
     lite = await start(dut)
-    model = job.Registers()
+    model = Registers()
     rng = random.Random(3)
     targets = [job.CNP_OFFSET, job.IRQ_COALESCE, job.CODE_DIM, job.CODE_RM, job.CODE_K0_01,
                job.CODE_ENTRY + 8, job.RING_HEAD + 0x40, job.RING_BASE_HI + 0x20, job.CPL_BASE_LO,
@@ -226,7 +320,7 @@ async def byte_strobes(dut):
 @cocotb.test(timeout_time=4_000 * CLK_NS, timeout_unit="ns")
 async def ring_base_locked_while_enabled(dut):
     lite = await start(dut, clear=False)
-    model = job.Registers()
+    model = Registers()
     ring = 2
     base = ring * job.RING_STRIDE
     steps = [
@@ -261,6 +355,12 @@ async def hardware_inputs(dut):
     assert await lite.read(job.STATUS) == 0
     dut.idle.value = 1
     assert await lite.read(job.STATUS) == 1
+    dut.hist_busy.value = 1
+    assert await lite.read(job.STATUS) == 1 | STATUS_HIST_BUSY
+    dut.idle.value = 0
+    assert await lite.read(job.STATUS) == STATUS_HIST_BUSY
+    dut.hist_busy.value = 0
+    dut.idle.value = 1
 
     # a descriptor read error clears the ring's enable
     await lite.write(job.RING_CTRL + job.RING_STRIDE, 1)
@@ -467,7 +567,7 @@ async def commit_every_code(dut):
 async def commit_refused_and_invalidate(dut):
     lite = await start(dut)
     code = codes.load("n192_r12")
-    model = job.Registers()
+    model = Registers()
     await program(lite, 3, code)
     await commit(lite, dut)
     model.table.load(3, code)
@@ -642,6 +742,7 @@ async def access_right_after_reset(dut):
     lite = Lite(dut)
     lite.idle()
     quiet_inputs(dut)
+    dut._hist = HistStandIn(dut)
     await start_reset(dut)
     cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start(start_high=False))
     await ClockCycles(dut.clk, 2)
@@ -732,11 +833,236 @@ async def abort_command(dut):
     assert tags == [], f"aborts seen {tags}"
 
 
+async def offer(dut, write=None, read=None):
+    """Offer AW and W (write = (addr, data, strobe)) and AR in one cycle and return the handshake cycle.
+
+    The port must accept them at once, which it does when no access is waiting.
+    """
+    await FallingEdge(dut.clk)
+    names = []
+    if write is not None:
+        addr, data, strobe = write
+        dut.s_axil_awaddr.value = addr
+        dut.s_axil_wdata.value = data
+        dut.s_axil_wstrb.value = strobe
+        names += ["aw", "w"]
+    if read is not None:
+        dut.s_axil_araddr.value = read
+        names.append("ar")
+    for name in names:
+        assert getattr(dut, f"s_axil_{name}ready").value == 1, f"{name} not ready"
+        getattr(dut, f"s_axil_{name}valid").value = 1
+    cycle = dut._hist.cycle
+    await FallingEdge(dut.clk)
+    for name in names:
+        getattr(dut, f"s_axil_{name}valid").value = 0
+    return cycle
+
+
+async def collect(dut, reads=0, writes=0, limit=60):
+    """Take the R and B responses that follow offer() and return the read data and R cycles."""
+    dut.s_axil_rready.value = 1
+    dut.s_axil_bready.value = 1
+    data, cycles = [], []
+    for _ in range(limit):
+        await ReadOnly()
+        if dut.s_axil_rvalid.value == 1:
+            data.append(int(dut.s_axil_rdata.value))
+            cycles.append(dut._hist.cycle)
+        if dut.s_axil_bvalid.value == 1:
+            writes -= 1
+        await FallingEdge(dut.clk)
+        if len(data) == reads and writes <= 0:
+            break
+    dut.s_axil_rready.value = 0
+    dut.s_axil_bready.value = 0
+    assert len(data) == reads and writes <= 0, f"{len(data)} of {reads} reads, {writes} writes unanswered"
+    return data, cycles
+
+
+def hist_ctrl_bus(dut):
+    value = int(dut.hist_ctrl.value)
+    return {"enable": value >> 2 & 1, "filter": value & 3}
+
+
+@cocotb.test(timeout_time=20_000 * CLK_NS, timeout_unit="ns")
+async def hist_registers(dut):
+    """HIST_CTRL fields and byte strobes, HIST_CLEAR pulses and masks, ID and STATUS."""
+    lite = await start(dut, clear=False)
+    hist = dut._hist
+    model = Registers()
+    assert await lite.read(job.ID) == 0x4B4C0101
+    assert await lite.read(HIST_CTRL) == 0
+    assert await lite.read(HIST_CLEAR) == 0
+    rng = random.Random(13)
+    for _ in range(40):
+        data, strobe = rng.getrandbits(32), rng.randrange(16)
+        await lite.write(HIST_CTRL, data, strobe)
+        model.write(HIST_CTRL, data, strobe)
+        expected = model.read(HIST_CTRL)
+        assert await lite.read(HIST_CTRL) == expected, f"{data:#x} strobe {strobe:#x}"
+        assert hist_ctrl_bus(dut) == {"enable": expected & 1, "filter": expected >> 1 & 3}
+    assert not hist.clears
+
+    # HIST_CLEAR acts on byte 0 or 1 and keeps only the written bytes of the mask
+    for data, strobe in ((0xFFFF_FFFF, 0xF), (0x0000_A5C3, 0x1), (0x0000_A5C3, 0x2), (0xFFFF_FFFF, 0xC),
+                         (0x1234_8001, 0x3), (0xFFFF_0000, 0x4)):
+        before = len(hist.clears)
+        await lite.write(HIST_CLEAR, data, strobe)
+        await ClockCycles(dut.clk, 2)
+        byte_mask = (0xFF if strobe & 1 else 0) | (0xFF00 if strobe & 2 else 0)
+        expected = [data & byte_mask] if strobe & 3 else []
+        assert [mask for _, mask in hist.clears[before:]] == expected, f"{data:#x} strobe {strobe:#x}"
+    assert await lite.read(HIST_CLEAR) == 0
+
+    # the clear and the new HIST_CTRL reach kl_hist in the cycle after AW and W are accepted
+    await lite.write(HIST_CTRL, 0)
+    for addr, data in ((HIST_CLEAR, 0x0001), (HIST_CTRL, 0x5), (HIST_CTRL, 0x2)):
+        seen = []
+
+        async def watch():
+            await FallingEdge(dut.clk)
+            for _ in range(6):
+                await ReadOnly()
+                seen.append((hist.cycle, int(dut.hist_clear_valid.value), hist_ctrl_bus(dut)))
+                await FallingEdge(dut.clk)
+
+        watcher = cocotb.start_soon(watch())
+        accepted = await offer(dut, write=(addr, data, 0xF))
+        await watcher
+        await collect(dut, writes=1)
+        acting = {cycle: (valid, ctrl) for cycle, valid, ctrl in seen}[accepted + 1]
+        if addr == HIST_CLEAR:
+            assert acting[0] == 1, f"clear not in the cycle after AW and W: {seen}"
+            assert sum(valid for _, valid, _ in seen) == 1, f"clear pulse {seen}"
+        else:
+            assert acting[1] == {"enable": data & 1, "filter": data >> 1 & 3}, f"HIST_CTRL {data:#x}: {seen}"
+            before = {cycle: ctrl for cycle, _, ctrl in seen}[accepted]
+            assert before != acting[1], f"HIST_CTRL {data:#x} already out before it acted: {seen}"
+    assert not hist.requests
+    assert not hist.failures, hist.failures
+
+
+@cocotb.test(timeout_time=40_000 * CLK_NS, timeout_unit="ns")
+async def hist_window_reads(dut):
+    """Window reads carry code, bin and READ_CLEAR and are answered within 16 cycles, writes are ignored."""
+    lite = await start(dut, clear=False)
+    hist = dut._hist
+    rng = random.Random(17)
+    for code in range(16):
+        for bin_index in range(HIST_BINS):
+            hist.counts[(code, bin_index)] = rng.getrandbits(32) if bin_index else 0
+    hist.counts[(3, 7)] = 0xFFFF_FFFF
+
+    targets = [(3, 7), (0, 0), (0, 1), (15, 31), (8, 16)] + [(rng.randrange(16), rng.randrange(32)) for _ in range(40)]
+    for index, (code, bin_index) in enumerate(targets):
+        read_clear = index % 3 == 1
+        await lite.write(HIST_CTRL, 0x8 if read_clear else 0x1)
+        expected = hist.value(code, bin_index)
+        before = len(hist.requests)
+        accepted = await offer(dut, read=hist_address(code, bin_index))
+        data, cycles = await collect(dut, reads=1)
+        assert data == [expected], f"HIST[{code}][{bin_index}] read {data[0]:#x}, expected {expected:#x}"
+        assert cycles[0] - accepted <= WINDOW_READ_CYCLES, f"answered {cycles[0] - accepted} cycles after AR"
+        assert [request[1:] for request in hist.requests[before:]] == [(code, bin_index, int(read_clear))]
+        if read_clear and bin_index:
+            assert await lite.read(hist_address(code, bin_index)) == 0
+
+    # kl_hist takes a read at once and answers two cycles later: R is valid six cycles after AR
+    hist.ready_rate, hist.min_latency, hist.max_latency = 1.0, 2, 2
+    for code, bin_index in ((1, 2), (14, 30)):
+        accepted = await offer(dut, read=hist_address(code, bin_index))
+        _, cycles = await collect(dut, reads=1)
+        assert cycles[0] - accepted == 6, f"R valid {cycles[0] - accepted} cycles after AR"
+    hist.ready_rate, hist.min_latency, hist.max_latency = 0.6, 1, 6
+
+    # the answer waits for rready and stays put
+    hist.counts[(5, 9)] = 0x1234_5678
+    await offer(dut, read=hist_address(5, 9))
+    await ClockCycles(dut.clk, 30)
+    await FallingEdge(dut.clk)
+    assert dut.s_axil_rvalid.value == 1 and int(dut.s_axil_rdata.value) == 0x1234_5678
+    data, _ = await collect(dut, reads=1)
+    assert data == [0x1234_5678]
+
+    # writes to the window are answered OKAY and change nothing
+    requests = len(hist.requests)
+    for addr in (hist_address(5, 9), hist_address(0, 0), 0xFFC):
+        await lite.write(addr, 0)
+    assert len(hist.requests) == requests and not hist.clears
+    assert await lite.read(hist_address(5, 9)) == 0x1234_5678
+
+    # the rest of the map does not reach the window
+    for addr in (0x7FC, 0x030, 0x034, 0x3FC):
+        await lite.read(addr)
+    assert len(hist.requests) == requests + 1
+    assert not hist.failures, hist.failures
+
+
+@cocotb.test(timeout_time=20_000 * CLK_NS, timeout_unit="ns")
+async def hist_read_ordering(dut):
+    """A read accepted with a HIST_CLEAR's AW and W reaches kl_hist first, a later one after it.
+
+    A read accepted with a HIST_CTRL write's AW and W uses the old READ_CLEAR.
+    """
+    lite = await start(dut, clear=False)
+    hist = dut._hist
+    hist.counts.update({(2, 4): 40, (2, 5): 50, (6, 1): 61})
+
+    # READ_CLEAR: old value for a read accepted with the write, new value for the next one
+    for old, new in ((0, 1), (1, 0)):
+        await lite.write(HIST_CTRL, old << 3)
+        before = len(hist.requests)
+        await offer(dut, write=(HIST_CTRL, new << 3, 0x1), read=hist_address(6, 1))
+        await collect(dut, reads=1, writes=1)
+        await lite.read(hist_address(6, 1))
+        assert [request[3] for request in hist.requests[before:]] == [old, new], hist.requests[before:]
+        hist.counts[(6, 1)] = 61
+    await lite.write(HIST_CTRL, 0)
+
+    for trial in range(6):
+        hist.counts.update({(2, 4): 40 + trial, (2, 5): 50 + trial})
+        # same cycle: the read returns the value before the clear
+        before, clears = len(hist.requests), len(hist.clears)
+        accepted = await offer(dut, write=(HIST_CLEAR, 1 << 2, 0x3), read=hist_address(2, 4))
+        data, _ = await collect(dut, reads=1, writes=1)
+        assert data == [40 + trial], f"read with the clear returned {data}"
+        (request_cycle, *_), = hist.requests[before:]
+        (clear_cycle, mask), = hist.clears[clears:]
+        assert mask == 1 << 2
+        assert request_cycle <= clear_cycle, f"read at cycle {request_cycle}, clear at {clear_cycle}"
+        assert clear_cycle - accepted <= 2 * WINDOW_READ_CYCLES
+
+        # AW and W one cycle before the AR: the clear acts first and the read returns 0
+        hist.counts[(2, 5)] = 50 + trial
+        before, clears = len(hist.requests), len(hist.clears)
+        await FallingEdge(dut.clk)
+        dut.s_axil_awaddr.value = HIST_CLEAR
+        dut.s_axil_wdata.value = 1 << 2
+        dut.s_axil_wstrb.value = 0x1
+        dut.s_axil_awvalid.value = 1
+        dut.s_axil_wvalid.value = 1
+        await FallingEdge(dut.clk)
+        dut.s_axil_awvalid.value = 0
+        dut.s_axil_wvalid.value = 0
+        dut.s_axil_araddr.value = hist_address(2, 5)
+        dut.s_axil_arvalid.value = 1
+        assert dut.s_axil_arready.value == 1
+        await FallingEdge(dut.clk)
+        dut.s_axil_arvalid.value = 0
+        data, _ = await collect(dut, reads=1, writes=1)
+        assert data == [0], f"read after the clear returned {data}"
+        (request_cycle, *_), = hist.requests[before:]
+        (clear_cycle, _), = hist.clears[clears:]
+        assert request_cycle > clear_cycle, f"read at cycle {request_cycle}, clear at {clear_cycle}"
+    assert not hist.failures, hist.failures
+
+
 REGS_TESTS = [
     "reset_values_and_access", "byte_strobes", "ring_base_locked_while_enabled", "hardware_inputs",
     "w1c_against_hardware_set", "read_and_write_in_one_cycle", "commit_every_code",
     "commit_refused_and_invalidate", "commit_while_commit_runs", "entry_ports", "interrupt_coalescing",
-    "access_right_after_reset", "abort_command",
+    "access_right_after_reset", "abort_command", "hist_registers", "hist_window_reads", "hist_read_ordering",
 ]
 
 
@@ -788,6 +1114,11 @@ int main(void) {
          KL_CPL_CTRL, KL_ID_VALUE);
   printf("entry %u\n", KL_ENTRY(11, 23, 63, 62));
   printf("reasons %u %u %u\n", KL_REASON_DIMENSIONS, KL_REASON_RATE_MATCH, KL_REASON_BUSY);
+  printf("hist %u %u %u %u %u %u\n", KL_HIST_CTRL, KL_HIST_CLEAR, KL_HIST(0, 0), KL_HIST(15, 31), KL_HIST(3, 7),
+         KL_STATUS_IDLE | KL_STATUS_HIST_BUSY);
+  printf("hist_ctrl %u %u\n", KL_HIST_CTRL_ENABLE | (KL_HIST_FILTER_COMBINED << KL_HIST_CTRL_FILTER_SHIFT) |
+         KL_HIST_CTRL_READ_CLEAR, KL_HIST_CLEAR_CODE(15) | KL_HIST_CLEAR_CODE(0));
+  printf("resets %u %u\n", KL_DEF_ITER_RESET, KL_CNP_OFFSET_RESET);
   return 0;
 }
 """
@@ -823,3 +1154,10 @@ def test_register_header(tmp_path):
     assert int(lines["entry"]) == job.code_register_values(
         codes.Code(16, 2, 1, [(11, 23, 63, 62)] + [(0, 0, 0, 1)] * 3))[4][0]
     assert [int(v) for v in lines["reasons"].split()] == [codes.DIMENSIONS, codes.RATE_MATCH, codes.BUSY]
+    assert [int(v) for v in lines["hist"].split()] == [
+        HIST_CTRL, HIST_CLEAR, HIST_BASE, HIST_BASE + 15 * HIST_CODE_STRIDE + 4 * 31,
+        HIST_BASE + 3 * HIST_CODE_STRIDE + 4 * 7, 1 | STATUS_HIST_BUSY,
+    ]
+    # HIST_CTRL: [0] ENABLE, [2:1] FILTER with 2 for combined decodes, [3] READ_CLEAR
+    assert [int(v) for v in lines["hist_ctrl"].split()] == [0b1101, 0x8001]
+    assert [int(v) for v in lines["resets"].split()] == [job.DEF_ITER_RESET, job.CNP_OFFSET_RESET]
