@@ -59,4 +59,5 @@ rtl/kl_jobq_fetch.sv
 rtl/kl_jobq_cpl.sv
 rtl/kl_jobq_arb.sv
 rtl/kl_jobq.sv
+rtl/kl_hist.sv
 rtl/klatovy_ldpc.sv

@@ -1,8 +1,10 @@
 // Klatovy-LDPC top level. The register block and the job queue take descriptors from
 // memory and dispatch them, decode jobs through rate matching into the decoder and out
 // through the unload, encode jobs through the encoder and rate matching, and every unit
-// reaches memory through the AXI4 manager. The reset is synchronized here and every unit
-// runs on the synchronized copy, so no port moves until two cycles after rst_n rises.
+// reaches memory through the AXI4 manager. The histogram unit counts the decode outcomes
+// of the job queue's records and is read through the register block. The reset is
+// synchronized here and every unit runs on the synchronized copy, so no port moves until
+// two cycles after rst_n rises.
 module klatovy_ldpc
   import kl_pkg::*;
 #(
@@ -109,6 +111,20 @@ module klatovy_ldpc
   logic cpl_write_err;
   logic desc_err;
   logic idle;
+
+  // histograms
+  kl_hist_ctrl_t hist_ctrl;
+  logic hist_clear_valid;
+  logic [CODES-1:0] hist_clear_mask;
+  kl_hist_rd_req_t hist_rd_req;
+  logic hist_rd_req_valid;
+  logic hist_rd_req_ready;
+  kl_hist_rd_rsp_t hist_rd_rsp;
+  logic hist_rd_rsp_valid;
+  logic hist_busy;
+  kl_hist_event_t hist_event;
+  logic hist_event_valid;
+  logic hist_event_ready;
 
   // code-table entry ports
   kl_entry_req_t dec_entry_req;
@@ -257,7 +273,16 @@ module klatovy_ldpc
       .cpl_written        (cpl_written),
       .cpl_write_err      (cpl_write_err),
       .desc_err           (desc_err),
-      .idle               (idle)
+      .idle               (idle),
+      .hist_ctrl          (hist_ctrl),
+      .hist_clear_valid   (hist_clear_valid),
+      .hist_clear_mask    (hist_clear_mask),
+      .hist_rd_req        (hist_rd_req),
+      .hist_rd_req_valid  (hist_rd_req_valid),
+      .hist_rd_req_ready  (hist_rd_req_ready),
+      .hist_rd_rsp        (hist_rd_rsp),
+      .hist_rd_rsp_valid  (hist_rd_rsp_valid),
+      .hist_busy          (hist_busy)
   );
 
   kl_jobq #(
@@ -329,7 +354,29 @@ module klatovy_ldpc
       .enc_req_ready     (enc_req_ready),
       .enc_rsp           (enc_rsp),
       .enc_rsp_valid     (enc_rsp_valid),
-      .enc_rsp_ready     (enc_rsp_ready)
+      .enc_rsp_ready     (enc_rsp_ready),
+      .hist_event        (hist_event),
+      .hist_event_valid  (hist_event_valid),
+      .hist_event_ready  (hist_event_ready)
+  );
+
+  kl_hist #(
+      .Cfg(Cfg)
+  ) u_hist (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .ctrl            (hist_ctrl),
+      .hist_event      (hist_event),
+      .hist_event_valid(hist_event_valid),
+      .hist_event_ready(hist_event_ready),
+      .clear_valid     (hist_clear_valid),
+      .clear_mask      (hist_clear_mask),
+      .rd_req          (hist_rd_req),
+      .rd_req_valid    (hist_rd_req_valid),
+      .rd_req_ready    (hist_rd_req_ready),
+      .rd_rsp          (hist_rd_rsp),
+      .rd_rsp_valid    (hist_rd_rsp_valid),
+      .busy            (hist_busy)
   );
 
   kl_ratematch #(

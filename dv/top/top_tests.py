@@ -28,6 +28,9 @@ from stimulus import Layout, awgn_llrs, frame, llr_bytes, noise_free_llrs, sent_
 TIMEOUT_US = int(os.environ.get("KL_TOP_TIMEOUT_US", "4000"))
 THROUGHPUT_TARGET = 3600
 CODE_NAMES = ["n192_r12", "n384_r13", "n384_r56", "n288_r23"]
+
+# STATUS.HIST_BUSY, set during the 256-cycle histogram clear that follows reset
+STATUS_HIST_BUSY = 0x2
 CLEAN_EBN0 = 5.0
 
 
@@ -260,7 +263,8 @@ class RegisterTest(KlBaseTest):
         addresses = sorted(set(model.values) | {job.CODE_ENTRY + 4 * entry for entry in range(48)})
         for address in addresses + [0x030, 0x0FC, 0x2A0, 0xFFC]:
             seen = await self.read(address)
-            assert seen == model.read(address), f"reset value of {address:#05x} is {seen:#x}, expected {model.read(address):#x}"
+            expected = model.read(address) | (STATUS_HIST_BUSY if address == job.STATUS else 0)
+            assert seen == expected, f"reset value of {address:#05x} is {seen:#x}, expected {expected:#x}"
 
         writes = [
             (job.DEF_ITER, 0, 0xF), (job.DEF_ITER, 31, 0xF), (job.DEF_ITER, 7, 0xF), (job.DEF_ITER, 0x1F00, 0x2),
@@ -774,7 +778,8 @@ class ResetTest(KlBaseTest):
         model = job.Registers()
         for address in sorted(model.values):
             seen = await self.read(address)
-            assert seen == model.read(address), f"after reset {address:#05x} reads {seen:#x}"
+            expected = model.read(address) | (STATUS_HIST_BUSY if address == job.STATUS else 0)
+            assert seen == expected, f"after reset {address:#05x} reads {seen:#x}, expected {expected:#x}"
 
         await self.configure()
         items = [self.noisy_decode("n192_r12", CLEAN_EBN0, rv=number, slot=number) for number in range(4)]
