@@ -44,7 +44,8 @@ module kl_jobq_formal
     input logic                                    dec_rsp_valid,
     input logic                                    enc_req_ready,
     input kl_enc_rsp_t                             enc_rsp,
-    input logic                                    enc_rsp_valid
+    input logic                                    enc_rsp_valid,
+    input logic                                    hist_event_ready
 );
 
   logic rst_n = 1'b0;
@@ -81,6 +82,8 @@ module kl_jobq_formal
   kl_enc_req_t enc_req;
   logic enc_req_valid;
   logic enc_rsp_ready;
+  kl_hist_event_t hist_event;
+  logic hist_event_valid;
 
   // The fetch hands out only the first Jobs jobs, and descriptors name the first Slots
   // slots and come from the first Rings rings.
