@@ -14,6 +14,31 @@ REFUSE_POINTS = {reason: f"refuse_{name.lower()}" for reason, name in codes.REAS
 STATUS_POINTS = {status: f"status_{name.lower()}" for status, name in job.STATUS_NAMES.items()}
 PREEMPT_POINTS = {ring: f"ring{ring}_preempts_lower" for ring in range(job.RINGS - 1)}
 
+# counted by the histogram tests from their port log and the model's events
+HIST_POINTS = [
+    "hist_codes_3",
+    "hist_iteration_bins_3",
+    "hist_fail_bin",
+    "hist_ctrl_write_event_in_flight",
+    "hist_event_filtered_out",
+    "hist_combine_as_first_counted",
+    "hist_combine_as_first_filtered",
+    "hist_clear_event_in_flight",
+    "hist_clear_during_clear",
+    "hist_clear_byte1",
+    "hist_read_after_clear",
+    "hist_read_event_race",
+    "hist_read_clear_race",
+    "hist_read_first_access_after_reset",
+    "hist_reset_pass_first_word",
+    "hist_reset_pass_last_word",
+    "hist_back_to_back_counter",
+    "hist_back_to_back_word",
+    "hist_backlog_during_clear",
+    "hist_window_write_ignored",
+    "hist_bin0_read_clear",
+]
+
 POINTS = [
     "punctured_all_zero_llrs",
     "shortened_bit_exact",
@@ -34,6 +59,7 @@ POINTS = [
     *PREEMPT_POINTS.values(),
     "syndrome_zero_iteration_1",
     "iteration_limit_30",
+    *HIST_POINTS,
 ]
 
 ID_DESC = 0
