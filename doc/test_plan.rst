@@ -309,6 +309,195 @@ an idle block that takes one more job at the end.
 The random tests take their seed from ``KL_SEED`` (default 1), and a run
 with another seed writes to ``build/top/<test>_seed<N>``.
 
+Histogram tests
+---------------
+
+The tests in ``dv/top/hist_tests.py`` (``dv/top/test_top_hist.py``) compare
+every read of the histogram window with the histogram model (``klmodel.hist``).
+The model takes its events from the completion records that the job model
+predicts. A decode that ends OK adds one to the bin of its ITERATIONS and one
+that ends DECODE_FAIL adds one to bin 31, under the descriptor's code. Its kind
+is combined when the load added onto a valid HARQ slot and first transmission
+when it copied, so a COMBINE behind a NEW that failed counts as a first
+transmission. ENABLE, FILTER, HIST_CLEAR and READ_CLEAR then act on the events
+as the interface specification describes.
+
+A read that races an event has more than one legal value, so the checker
+works with bounds rather than one predicted order. A port log keeps the cycle
+of every register access and the cycle in which each record's AWVALID first
+rose. An event's record is started after the job's first output AW, not while
+the completion ring is disabled, and before its own AWVALID. The event is
+counted at most 16 cycles after that AWVALID, or 16 cycles after HIST_BUSY
+falls if a clear is running then, and the fall is bounded by the STATUS reads
+that the test makes. A window read reaches the counters between its AR
+handshake and the earlier of its RVALID and 16 cycles later. For each read,
+the checker counts the events that are certainly and possibly counted before
+it and after the last clear of its code, and the read plus the earlier
+READ_CLEAR reads of that counter must lie between the two. A READ_CLEAR read
+must also lie between the events certainly and possibly counted since the
+previous clearing read. ENABLE and FILTER are taken from every HIST_CTRL value
+that can be in force while the record may be started. Once traffic has
+stopped and HIST_BUSY has fallen, the bounds meet, so the closing read of
+every bin of every used code must equal the model exactly.
+
+Every run also checks that each window read is answered within 16 cycles,
+that HIST_CTRL reads back the last write accepted before the read, that a read
+of HIST_CLEAR returns 0, and that HIST_BUSY reads 1 while a pass must still run
+(16 cycles per cleared code from the cycle the clear acts, 256 after reset).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Test
+     - Stimulus
+     - Checked
+   * - HistRegisterTest
+     - ID and STATUS as the first accesses after reset, HIST_CTRL written with
+       several byte strobes, five short decodes on codes 0 and 15, writes to
+       the window, bin 0 read with READ_CLEAR, and HIST_CLEAR with bytes 2
+       and 3 only and then byte 1 only.
+     - ID 0x4B4C0101, STATUS 0x3 and then 0x1 once HIST_BUSY falls, every
+       read of the window and of HIST_CTRL against the model.
+   * - HistTrafficTest
+     - 24 decodes on n192_r12, n288_r23 and n384_r13 at several Eb/N0 points
+       with ITER 2 to 4, NEW and COMBINE, on four rings, plus an encode, a
+       BAD_DESC and a READ_ERR job. Bins are read now and then during the
+       traffic.
+     - Every bin of the three codes at the end, and each read during the
+       traffic within its bounds.
+   * - HistControlTest
+     - 16 decodes of n192_r12, NEW and then COMBINE on six slots, while
+       HIST_CTRL steps through ENABLE off and the four FILTER values at random
+       times, partly with byte strobes.
+     - HIST_CTRL read back after each write, and every bin against the
+       events that each setting accepts.
+   * - HistClearRaceTest
+     - 14 decodes on codes 0 and 9 while HIST_CLEAR clears one code, both or
+       the upper byte at random times, sometimes twice in a row, with window
+       reads of both codes just before, around and after the write.
+     - Reads before and after each clear, and the totals.
+   * - HistReadClearTest
+     - 12 decodes of n192_r12 with READ_CLEAR set, while two readers read the
+       code's bins back to back.
+     - Each clearing read within its bounds, and the sum of all reads plus a
+       final read equal to the events.
+   * - HistResetTest
+     - Window reads of HIST[0][0..1] and HIST[15][30..31] offered in the first
+       cycle after reset and during the reset pass, from the random start
+       state (seeds 1, 2 and 4), then four decodes on codes 0 and 15, and a
+       second reset with a read of a counter that held events.
+     - Every read 0, STATUS 0x3 during the pass and 0x1 after it, and the
+       counts between the two resets.
+   * - HistBackToBackTest
+     - Seven n192_r12 decodes that end after 1, 2 or 3 iterations held
+       behind a disabled completion ring and released together, while two
+       readers read bins 1 to 3 back to back, first without and then with
+       READ_CLEAR.
+     - Every read within its bounds while records follow each other a few
+       cycles apart.
+   * - HistEventQueueTest
+     - Eight decodes held behind a disabled completion ring and released right
+       after a HIST_CLEAR of all 16 codes, with STATUS and bin 1 read back to
+       back.
+     - Every event counted once the pass ends, and no record lost.
+   * - HistReadErrorTest
+     - A NEW whose LLR fetch answers SLVERR, followed by a COMBINE on its slot,
+       next to a NEW and COMBINE on a valid slot, once with FILTER 2
+       (combined only) and once with FILTER 1 (first only).
+     - The COMBINE behind the failed NEW is counted under FILTER 1 and not
+       under FILTER 2.
+
+The cover points below are counted at the end of each histogram test, from
+its port log and the model's events. The counts are those of one run with
+seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Point
+     - Counted when
+     - Test (count)
+   * - ``hist_codes_3``
+     - The closing reads show exact counts in at least three codes.
+     - HistTrafficTest (1)
+   * - ``hist_iteration_bins_3``
+     - The closing reads of a code show at least three OK bins counted.
+     - HistTrafficTest (1)
+   * - ``hist_fail_bin``
+     - The closing read of bin 31 of a code is not 0.
+     - HistTrafficTest (3)
+   * - ``hist_ctrl_write_event_in_flight``
+     - A write that changes ENABLE or FILTER is accepted while an event's
+       record may be started.
+     - HistControlTest (4)
+   * - ``hist_event_filtered_out``
+     - An event is certainly not counted although ENABLE is 1, because of
+       FILTER.
+     - HistReadErrorTest (3), HistControlTest (1)
+   * - ``hist_combine_as_first_counted``, ``hist_combine_as_first_filtered``
+     - A COMBINE whose slot was not valid is counted under FILTER 1, or not
+       counted under FILTER 2.
+     - HistReadErrorTest (1 each)
+   * - ``hist_clear_event_in_flight``
+     - A HIST_CLEAR is accepted while an event of a cleared code may be
+       started or not yet counted.
+     - HistClearRaceTest (6)
+   * - ``hist_clear_during_clear``
+     - A HIST_CLEAR is accepted before the pass of an earlier one can have
+       ended.
+     - HistClearRaceTest (6)
+   * - ``hist_clear_byte1``
+     - A HIST_CLEAR that writes byte 1 and not byte 0 clears a code with
+       events.
+     - HistRegisterTest (1), HistClearRaceTest (2)
+   * - ``hist_read_after_clear``
+     - A read of a cleared code is accepted at most 16 cycles after the
+       HIST_CLEAR.
+     - HistClearRaceTest (16)
+   * - ``hist_read_event_race``, ``hist_read_clear_race``
+     - A read without or with READ_CLEAR may reach a counter before or after
+       one of its events.
+     - HistBackToBackTest (8 each), HistReadClearTest (6 with READ_CLEAR)
+   * - ``hist_read_first_access_after_reset``
+     - A window read is the first access accepted after reset, at most four
+       cycles after ``rst_n`` rose.
+     - HistResetTest (2)
+   * - ``hist_reset_pass_first_word``, ``hist_reset_pass_last_word``
+     - HIST[0][0..1] or HIST[15][30..31] is read less than 256 cycles after
+       reset.
+     - HistResetTest (9 and 8)
+   * - ``hist_back_to_back_counter``, ``hist_back_to_back_word``
+     - Two records at most 8 cycles apart carry events on one counter, or on
+       the two counters of one RAM word, with a read of that word close by.
+     - HistBackToBackTest (3 and 4)
+   * - ``hist_backlog_during_clear``
+     - At least four records of a released backlog are started while a
+       HIST_CLEAR pass must still run.
+     - HistEventQueueTest (1)
+   * - ``hist_window_write_ignored``
+     - Writes to the window are followed by reads that match the model.
+     - HistRegisterTest (1)
+   * - ``hist_bin0_read_clear``
+     - Bin 0 is read with READ_CLEAR.
+     - HistRegisterTest (1)
+
+The histogram tests leave the following to other benches or do not see it at
+the ports:
+
+* Saturation at 2^32 - 1 is tested in the unit testbench of the histogram
+  unit, with a small counter width.
+* Whether the event queue was full is not visible at the ports. The backlog
+  test shows that records released during a clear are all counted, not how
+  deep the queue got.
+* The bounds leave a window of several cycles around each event, so a race
+  point says that a read or write fell into that window, not that it met the
+  event in the same cycle.
+* A record's start is bounded from below by its job's first output AW. An
+  RTL that counted an event before that AW would not be caught by a race
+  read.
+
 Not covered
 -----------
 
