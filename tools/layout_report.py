@@ -79,6 +79,8 @@ def final_checks(report_dir):
     """Slack per corner and check, ports without delays and unrouted nets."""
     path = report_dir / "6_final_checks.rpt"
     slacks = {}
+    sections = set()
+    group_read = False
     ports = []
     unconstrained = 0
     unrouted = None
@@ -89,8 +91,10 @@ def final_checks(report_dir):
         header = re.fullmatch(r"corner (\w+) (max|min)", stripped)
         if header:
             section = (header[1], header[2])
-            if section in slacks:
+            group_read = False
+            if section in sections:
                 raise ReportError(f"{where}: {stripped} appears twice")
+            sections.add(section)
             continue
         if stripped == "port delays":
             section = "ports"
@@ -103,6 +107,7 @@ def final_checks(report_dir):
             continue
         if isinstance(section, tuple):
             if re.fullmatch(r"(max|min)_delay/(setup|hold) group \S+", stripped):
+                group_read = False
                 continue
             if re.fullmatch(r"Required\s+Actual", stripped) or re.fullmatch(
                 r"Endpoint\s+Delay\s+Delay\s+Slack", stripped
@@ -110,9 +115,12 @@ def final_checks(report_dir):
                 continue
             match = ENDPOINT_LINE.match(stripped)
             if match:
-                if section in slacks:
-                    raise ReportError(f"{where}: two endpoints under corner {section[0]} {section[1]}")
-                slacks[section] = float(match["slack"])
+                # one endpoint per path group, the worst of them counts
+                if group_read:
+                    raise ReportError(f"{where}: two endpoints in one group under corner {section[0]} {section[1]}")
+                group_read = True
+                slack = float(match["slack"])
+                slacks[section] = min(slack, slacks.get(section, slack))
                 continue
         elif section == "ports":
             if DELAY_WARNING.match(stripped):
@@ -132,6 +140,26 @@ def final_checks(report_dir):
     if unrouted is None:
         raise ReportError(f"{path}: no count of unrouted nets")
     return slacks, ports, unconstrained, unrouted
+
+
+VIRTUAL_LATENCY = re.compile(
+    r"^set_clock_latency -source -(?P<edge>early|late) (?P<value>\d+\.\d+) \[get_clocks \{clk_virtual\}\]$"
+)
+
+
+def input_latency(results_dir):
+    """Source latency of the input delays' virtual clock, as the final SDC of the layout gives it."""
+    path = results_dir / "6_final.sdc"
+    found = {}
+    for line in read_text(path).splitlines():
+        if line.startswith("set_clock_latency"):
+            match = VIRTUAL_LATENCY.match(line.strip())
+            if not match or match["edge"] in found:
+                raise ReportError(f"{path}: unparsed line: {line.strip()}")
+            found[match["edge"]] = float(match["value"])
+    if set(found) != {"early", "late"}:
+        raise ReportError(f"{path}: no early and late source latency of clk_virtual")
+    return found["early"], found["late"]
 
 
 def equivalence(unit_dir, unit, netlist):
@@ -233,7 +261,8 @@ def unit_row(build, unit):
     unit_dir = build / "pnr" / unit
     log_dir = unit_dir / "logs" / PLATFORM / unit / "base"
     report_dir = unit_dir / "reports" / PLATFORM / unit / "base"
-    netlist = unit_dir / "results" / PLATFORM / unit / "base" / "6_final.v"
+    results_dir = unit_dir / "results" / PLATFORM / unit / "base"
+    netlist = results_dir / "6_final.v"
     row = {"unit": unit, "errors": [], "misses": []}
     if not unit_dir.is_dir():
         row["errors"].append(f"{unit_dir} is missing, the unit was not laid out")
@@ -256,6 +285,7 @@ def unit_row(build, unit):
     figure(["metrics"], lambda: flow_metrics(log_dir))
     figure(["hold"], lambda: hold_buffers(netlist))
     figure(["drc"], lambda: router_drc(log_dir))
+    figure(["latency"], lambda: input_latency(results_dir))
     figure(["checks"], lambda: final_checks(report_dir))
     figure(["equivalence", "equal"], lambda: equivalence(unit_dir, unit, netlist))
 
@@ -303,6 +333,7 @@ COLUMNS = [
     ("Routed cells", "routed", COUNT),
     ("Hold buffers", "hold", COUNT),
     ("Area um²", "area", shown(lambda value: f"{value:,.1f}")),
+    ("Input latency", "latency", shown(lambda value: f"{value[0]:.1f} to {value[1]:.1f}")),
     ("Setup WC", "setup WC", SLACK),
     ("Setup BC", "setup BC", SLACK),
     ("Hold WC", "hold WC", SLACK),
