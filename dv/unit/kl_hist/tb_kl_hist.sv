@@ -5,20 +5,20 @@ module tb_kl_hist
     parameter int unsigned Codes = KL_CFG.codes,
     parameter int unsigned CountBits = KL_CFG.hist_count_bits
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  kl_hist_ctrl_t    ctrl,
-    input  kl_hist_event_t   hist_event,
-    input  logic             hist_event_valid,
-    output logic             hist_event_ready,
-    input  logic             clear_valid,
-    input  logic [Codes-1:0] clear_mask,
-    input  kl_hist_rd_req_t  rd_req,
-    input  logic             rd_req_valid,
-    output logic             rd_req_ready,
-    output kl_hist_rd_rsp_t  rd_rsp,
-    output logic             rd_rsp_valid,
-    output logic             busy
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  kl_hist_ctrl_t               ctrl,
+    input  kl_hist_event_t              hist_event,
+    input  logic                        hist_event_valid,
+    output logic                        hist_event_ready,
+    input  logic                        clear_valid,
+    input  logic            [Codes-1:0] clear_mask,
+    input  kl_hist_rd_req_t             rd_req,
+    input  logic                        rd_req_valid,
+    output logic                        rd_req_ready,
+    output kl_hist_rd_rsp_t             rd_rsp,
+    output logic                        rd_rsp_valid,
+    output logic                        busy
 );
 
   function automatic kl_cfg_t bench_cfg();
