@@ -536,6 +536,74 @@ waits until software moves CPL_TAIL. The writer also waits while the
 histogram unit's event queue is full, because a decode's count is handed over
 in the cycle its record is taken.
 
+Histograms
+----------
+
+kl_hist keeps the counters of the section "Histograms" of the interface
+specification two to a RAM word, the even bin in the low half and the odd bin
+in the high half, at word 16c + b/2. The shipped build has 256 words of 64
+bits in one kl_ram_1r1w, which the macro build maps to two 128x64 tiles. The
+RAM has no write mask, so every change is a read-modify-write of the whole
+word through one pipeline of three stages: issue (RAM read), data (merge, add
+with saturation or zero a half) and write. One operation issues per cycle, in
+this order of priority: a window read, a word of the clear pass, the head of
+the event queue. An operation on a word that is still in the data or write
+stage takes the new word from that stage, and one on the word written in the
+cycle before takes it from a copy of that write, because the RAM returns the
+old word for a read in the cycle of its write. Operations therefore never wait
+for each other, and writes land in issue order.
+
+An event is filtered by HIST_CTRL.ENABLE and FILTER as it arrives and then
+waits in a queue of four. An event for bin 0 (an OK decode of 0 iterations) is
+dropped like a filtered one. hist_event_ready comes from a register and is low
+in every cycle that starts with four events in the queue, which holds the
+completion writer.
+
+A window read issues in the cycle it is accepted and is answered two cycles
+later. Besides the word, it adds the events of its counter that still wait in
+the queue, so it returns every event taken before it and none taken in its own
+cycle. A read with READ_CLEAR writes 0 to its half and marks those queued
+events as dropped, so each event is returned by exactly one read. For example,
+with 7 in the RAM and two events for the counter in the queue, a read with
+READ_CLEAR returns 9, the word is written with 0 in that half, and both events
+leave the queue without being counted. Bin 0 reads 0 and a read of it writes
+nothing.
+
+HIST_CLEAR does not wait for the RAM. A zero mark per word makes reads and
+updates of the word start from 0, and HIST_CLEAR sets the marks of every word
+of the selected codes in the cycle it acts. Queued events of those codes are
+dropped in that cycle, and an event taken in it is counted after the clear.
+The clear pass then picks the lowest marked word in each cycle without a
+window read (first the lowest code with a mark, then the word within it),
+writes 0 through the pipeline and clears the mark. Any operation that writes a
+marked word clears its mark as well, since it wrote the whole word from 0. A
+write of an operation issued before the clear may land after it, which is
+harmless because the word stays marked until the pass writes it, and the
+pass's write follows it in the pipeline. Reset sets every mark, so the
+counters read 0 from the first cycle, whatever the RAM holds, and the pass
+over 256 words follows. busy (STATUS.HIST_BUSY) is 1 while any word is
+marked.
+
+=======================  =====================================================
+Operation                Wait
+=======================  =====================================================
+Window read              none, answered 2 cycles after it is accepted
+Word of the clear pass   issues in every cycle without a window read, so a
+                         pass over n words ends within 2n cycles, and within n
+                         cycles without reads
+Queued event             waits while any word is marked, then issues in every
+                         cycle without a window read. A queue of four drains
+                         within 8 cycles after busy falls
+=======================  =====================================================
+
+Window reads issue at most every other cycle, because the unit takes no read
+while one is in its data stage. The unit's
+assertions check these waits, the queue's fill and the handshakes. The proof
+kl_hist_count (``make formal``) checks the answers of the window reads against
+a reference counter at two codes and 3-bit counters, by induction together
+with invariants that tie the reference to the marks, the pipeline, the RAM and
+the queue.
+
 AXI4 manager
 ------------
 
