@@ -267,12 +267,14 @@ word a cycle, with STATUS.HIST_BUSY set until it ends. After reset, every
 counter reads 0 from the first accepted access, and the block runs the same
 clear over all 16 codes (256 cycles), with STATUS.HIST_BUSY set.
 
-A window read is answered at most 16 cycles after its AR handshake. An event
-is counted no later than 16 cycles after the record's AWVALID is first
-asserted on the AXI4 manager port, or, if a clear is running then, 16 cycles
-after STATUS.HIST_BUSY falls. While events wait to be counted, completion
-records wait too, as they do for a full completion ring, and nothing is
-dropped.
+A window read is answered at most 16 cycles after its AR handshake, provided
+RREADY and BREADY are held high and no earlier access is still waiting for its
+response, because the register interface serves accesses one at a time in the
+order they were accepted. An event is counted no later than 16 cycles after
+the record's AWVALID is first asserted on the AXI4 manager port, or, if a
+clear is running then, 16 cycles after STATUS.HIST_BUSY falls. While events
+wait to be counted, completion records wait too, as they do for a full
+completion ring, and nothing is dropped.
 
 Descriptor
 ----------
