@@ -304,7 +304,11 @@ an idle block that takes one more job at the end.
        second one on, the decode against the model, and the idle check. The
        synchronized reset can start low, and then a clear first acts at the
        first rising edge, so a port partner that samples at rising edges sees
-       the random start values there.
+       the random start values there. The testbench starts the reset
+       synchronizer's two flops at 1, so that ``rst_n`` falling before the
+       first clock gives the synchronized reset a falling edge and every
+       asynchronous clear acts before that clock, as the level does in
+       silicon. Every seed passes on both simulators.
 
 The random tests take their seed from ``KL_SEED`` (default 1), and a run
 with another seed writes to ``build/top/<test>_seed<N>``.

@@ -639,8 +639,9 @@ class QuiesceResetTest(ReleaseTest):
         dut.rst_n.value = 1
         response = await read
         assert int.from_bytes(response.data, "little") == job.ID_VALUE, "ID read in the first cycle after reset"
+        # the histogram clear after reset runs for 256 cycles, so HIST_BUSY is still set here
         status = await self.read(job.STATUS)
-        assert status == 1, f"STATUS {status:#x} after reset"
+        assert status == 3, f"STATUS {status:#x} after reset"
 
         env.software = type(env.software)()
         env.model.harq = type(env.model.harq)()
@@ -1368,6 +1369,16 @@ class RandomStartEnv(KlEnv):
         super().build_phase()
         # the parent class builds the checker, so only its class is changed here
         self.checker.__class__ = RandomStartProtocolChecker
+
+    async def start(self):
+        # In silicon the block's asynchronous clears act on the level of the synchronized reset.
+        # An event-driven simulator only acts on its falling edge, and a random start can leave the
+        # synchronizer's flops at 0 already, with no edge to come. Starting them at 1 gives that
+        # edge when rst_n falls before the first clock, and the flops' own start value cannot
+        # matter because rst_n clears them.
+        self.dut.u_reset.meta_q.value = 1
+        self.dut.u_reset.sync_q.value = 1
+        await super().start()
 
 
 @pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")

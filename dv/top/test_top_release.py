@@ -71,24 +71,8 @@ def test_descriptor_error_then_flush():
     run("DescErrorThenFlushTest")
 
 
-RAM_CHECK_ISSUE = pytest.mark.known_issue(
-    "from this random start state the RAM wrappers' address checks report an address out of range at the first "
-    "rising clock edge with rst_n low, where the synchronized reset has not yet cleared the random start values "
-    "that drive them"
-)
-TIME_ZERO_ISSUE = pytest.mark.known_issue(
-    "from this random start state kl_cnp_proc's check that a result is stored only in its write cycle fails at "
-    "time 0, before the testbench lowers rst_n"
-)
-if os.environ.get("KL_SIM", "").lower() == "verilator":
-    FAILING_STARTS = {2: TIME_ZERO_ISSUE, 4: RAM_CHECK_ISSUE, 5: RAM_CHECK_ISSUE}
-else:
-    FAILING_STARTS = {3: RAM_CHECK_ISSUE, 5: RAM_CHECK_ISSUE}
-
-
 # the seed sets the random start state of every register as well as the stimulus
-@pytest.mark.parametrize("seed", [pytest.param(seed, marks=FAILING_STARTS[seed]) if seed in FAILING_STARTS else seed
-                                  for seed in (2, 3, 4, 5)])
+@pytest.mark.parametrize("seed", (2, 3, 4, 5))
 def test_random_start_state(seed):
     run("RandomStartTest", seed=seed)
 
