@@ -1,8 +1,9 @@
 // AXI4-Lite subordinate that turns accesses into one-at-a-time register requests.
 // AW, W and AR are each taken into their own holding register, so the three channels
 // are accepted independently. A sequencer then runs one access at a time against the
-// register file and answers OKAY. When a read and a write are both waiting, the read
-// goes first, so a read and a write taken in the same cycle return the old value.
+// register file, in the order the accesses were accepted, and answers OKAY. A write counts
+// as accepted when the later of its AW and W is, and a read taken in that same cycle goes
+// first, so it returns the value before the write.
 module kl_regs_axil
   import kl_pkg::*;
 #(
@@ -62,6 +63,11 @@ module kl_regs_axil
   logic [31:0] w_data_q;
   logic [3:0] w_strb_q;
   seq_state_e seq_q;
+  logic write_held;
+  logic write_done;
+  logic write_first_q;
+  logic read_next;
+  logic write_next;
   logic start_read;
   logic start_write;
   logic aw_take;
@@ -100,9 +106,30 @@ module kl_regs_axil
     end
   end
 
+  // acceptance order
+  // write_first_q is only looked at while both a read and a complete write are held. It is
+  // set when the AR arrives after the write's AW and W and cleared once that write is done,
+  // so a write completed later, or in the AR's own cycle, waits for the read.
+  assign write_held = aw_full_q && w_full_q;
+  assign write_done = seq_q == SEQ_WRITE && reg_wr_ack;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_first_q <= 1'b0;
+    end else if (ar_take) begin
+      write_first_q <= write_held && !write_done;
+    end else if (write_done) begin
+      write_first_q <= 1'b0;
+    end
+  end
+
   // sequencer
-  assign start_read  = seq_q == SEQ_IDLE && ar_full_q && !s_axil_rvalid;
-  assign start_write = seq_q == SEQ_IDLE && !start_read && aw_full_q && w_full_q && !s_axil_bvalid;
+  // The older access waits for its own response channel to drain, and the younger one
+  // waits behind it.
+  assign read_next   = ar_full_q && !(write_held && write_first_q);
+  assign write_next  = write_held && !(ar_full_q && !write_first_q);
+  assign start_read  = seq_q == SEQ_IDLE && read_next && !s_axil_rvalid;
+  assign start_write = seq_q == SEQ_IDLE && write_next && !s_axil_bvalid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,12 +163,12 @@ module kl_regs_axil
 
       if (aw_take) begin
         aw_full_q <= 1'b1;
-      end else if (seq_q == SEQ_WRITE && reg_wr_ack) begin
+      end else if (write_done) begin
         aw_full_q <= 1'b0;
       end
       if (w_take) begin
         w_full_q <= 1'b1;
-      end else if (seq_q == SEQ_WRITE && reg_wr_ack) begin
+      end else if (write_done) begin
         w_full_q <= 1'b0;
       end
       if (ar_take) begin
@@ -155,7 +182,7 @@ module kl_regs_axil
       end else if (s_axil_rready) begin
         s_axil_rvalid <= 1'b0;
       end
-      if (seq_q == SEQ_WRITE && reg_wr_ack) begin
+      if (write_done) begin
         s_axil_bvalid <= 1'b1;
       end else if (s_axil_bready) begin
         s_axil_bvalid <= 1'b0;
@@ -200,6 +227,24 @@ module kl_regs_axil
 
   assert property (@(posedge clk) disable iff (!rst_n) reg_rd_req |-> !s_axil_rvalid)
   else $error("kl_regs_axil: read started with a response still waiting");
+
+  assert property (@(posedge clk) disable iff (!rst_n) reg_wr_req |-> !s_axil_bvalid)
+  else $error("kl_regs_axil: write started with a response still waiting");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(reg_rd_req && reg_wr_req))
+  else $error("kl_regs_axil: read and write started together");
+
+  assert property (@(posedge clk) disable iff (!rst_n) write_first_q && ar_full_q |-> write_held)
+  else $error("kl_regs_axil: read held behind a write that is not there");
+
+  // the younger of a held read and a held write never starts first
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_full_q && write_held && write_first_q |-> !reg_rd_req)
+  else $error("kl_regs_axil: read started ahead of an older write");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_full_q && write_held && !write_first_q |-> !reg_wr_req)
+  else $error("kl_regs_axil: write started ahead of an older read");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

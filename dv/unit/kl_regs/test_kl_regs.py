@@ -1058,11 +1058,326 @@ async def hist_read_ordering(dut):
     assert not hist.failures, hist.failures
 
 
+async def wait_for(dut, signal, limit=40):
+    """Wait on falling edges until signal is 1."""
+    for _ in range(limit):
+        if signal.value == 1:
+            return
+        await FallingEdge(dut.clk)
+    raise AssertionError(f"{signal._name} not asserted within {limit} cycles")
+
+
+async def hold_read_response(dut):
+    """Read ID and leave its answer waiting on the R channel with RREADY low."""
+    await offer(dut, read=job.ID)
+    await wait_for(dut, dut.s_axil_rvalid)
+
+
+async def hold_write_response(dut, addr=job.DEF_ITER, data=7):
+    """Write a register and leave its answer waiting on the B channel with BREADY low."""
+    await offer(dut, write=(addr, data, 0xF))
+    await wait_for(dut, dut.s_axil_bvalid)
+
+
+async def settle(dut, cycles):
+    """Let cycles pass and stop on a falling edge, where collect() expects to start."""
+    await ClockCycles(dut.clk, cycles)
+    await FallingEdge(dut.clk)
+
+
+def window_before_clear(hist, requests, clears):
+    (request_cycle, *_), = hist.requests[requests:]
+    (clear_cycle, _), = hist.clears[clears:]
+    return request_cycle < clear_cycle
+
+
+@cocotb.test(timeout_time=6_000 * CLK_NS, timeout_unit="ns")
+async def write_behind_stalled_read(dut):
+    """A write accepted after a read, or with it, waits while R is held and the read sees the old value."""
+    lite = await start(dut, clear=False)
+    hist = dut._hist
+    window = hist_address(3, 7)
+    assert window == 0x99C
+
+    # AR of the window one cycle ahead of a HIST_CLEAR, behind an R that is held
+    hist.counts[(3, 7)] = 5
+    await hold_read_response(dut)
+    requests, clears = len(hist.requests), len(hist.clears)
+    await offer(dut, read=window)
+    await offer(dut, write=(HIST_CLEAR, 0x8, 0xF))
+    await settle(dut, 20)
+    assert len(hist.requests) == requests and len(hist.clears) == clears, "access ran while R was held"
+    data, _ = await collect(dut, reads=2, writes=1)
+    assert data == [job.ID_VALUE, 5], f"read {data}"
+    assert window_before_clear(hist, requests, clears), f"{hist.requests[requests:]} {hist.clears[clears:]}"
+    assert await lite.read(window) == 0
+
+    # the same with AR and the clear's AW and W in one cycle
+    hist.counts[(3, 7)] = 5
+    await hold_read_response(dut)
+    requests, clears = len(hist.requests), len(hist.clears)
+    await offer(dut, write=(HIST_CLEAR, 0x8, 0xF), read=window)
+    await settle(dut, 20)
+    data, _ = await collect(dut, reads=2, writes=1)
+    assert data == [job.ID_VALUE, 5], f"read {data}"
+    assert window_before_clear(hist, requests, clears)
+    assert await lite.read(window) == 0
+
+    # HIST_CTRL read and written in one cycle behind a held R
+    model = Registers()
+    for old, new in ((0x5, 0xF), (0xF, 0x2)):
+        await lite.write(HIST_CTRL, old)
+        model.write(HIST_CTRL, old)
+        await hold_read_response(dut)
+        await offer(dut, write=(HIST_CTRL, new, 0xF), read=HIST_CTRL)
+        await settle(dut, 20)
+        data, _ = await collect(dut, reads=2, writes=1)
+        assert data == [job.ID_VALUE, model.read(HIST_CTRL)], f"HIST_CTRL {old:#x} then {new:#x}: read {data}"
+        model.write(HIST_CTRL, new)
+        assert await lite.read(HIST_CTRL) == model.read(HIST_CTRL)
+    await lite.write(HIST_CTRL, 0)
+    assert not hist.failures, hist.failures
+
+
+@cocotb.test(timeout_time=6_000 * CLK_NS, timeout_unit="ns")
+async def read_behind_stalled_write(dut):
+    """A read accepted after a write waits while B is held and sees the write, one accepted with it does not."""
+    lite = await start(dut, clear=False)
+    hist = dut._hist
+    window = hist_address(3, 7)
+
+    # HIST_CLEAR held behind a B, then a window read of a cleared code
+    hist.counts[(3, 7)] = 5
+    await hold_write_response(dut)
+    requests, clears = len(hist.requests), len(hist.clears)
+    await offer(dut, write=(HIST_CLEAR, 0x8, 0xF))
+    await ClockCycles(dut.clk, 2)
+    await offer(dut, read=window)
+    await settle(dut, 20)
+    assert len(hist.requests) == requests and len(hist.clears) == clears, "access ran while B was held"
+    data, _ = await collect(dut, reads=1, writes=2)
+    assert data == [0], f"read {data}"
+    assert not window_before_clear(hist, requests, clears), f"{hist.requests[requests:]} {hist.clears[clears:]}"
+    assert await lite.read(job.DEF_ITER) == 7
+
+    # a window read accepted with the clear's AW and W goes first, without waiting for B
+    hist.counts[(3, 7)] = 5
+    await hold_write_response(dut, data=9)
+    requests, clears = len(hist.requests), len(hist.clears)
+    await offer(dut, write=(HIST_CLEAR, 0x8, 0xF), read=window)
+    await settle(dut, 20)
+    assert dut.s_axil_rvalid.value == 1 and int(dut.s_axil_rdata.value) == 5
+    assert len(hist.clears) == clears, "clear acted while B was held"
+    data, _ = await collect(dut, reads=1, writes=2)
+    assert data == [5], f"read {data}"
+    assert window_before_clear(hist, requests, clears)
+    assert await lite.read(window) == 0
+    assert not hist.failures, hist.failures
+
+
+@cocotb.test(timeout_time=6_000 * CLK_NS, timeout_unit="ns")
+async def read_and_write_with_stalled_responses(dut):
+    """A register read and write in one cycle return the old value while R or B is held."""
+    lite = await start(dut, clear=False)
+    model = Registers()
+    value = 0x10
+    for addr in (job.CNP_OFFSET, job.RING_HEAD + job.RING_STRIDE, job.CODE_DIM, job.CPL_BASE_LO):
+        for hold in ("none", "read", "write"):
+            value += 0x111
+            old = model.read(addr)
+            reads, writes = 1, 1
+            if hold == "read":
+                await hold_read_response(dut)
+                reads += 1
+            elif hold == "write":
+                await hold_write_response(dut, addr=job.IRQ_ENABLE, data=value & 7)
+                model.write(job.IRQ_ENABLE, value & 7)
+                writes += 1
+            await offer(dut, write=(addr, value, 0xF), read=addr)
+            await settle(dut, 20)
+            data, _ = await collect(dut, reads=reads, writes=writes)
+            model.write(addr, value)
+            assert data[-1] == old, f"{addr:#05x} with {hold} held: read {data[-1]:#x}, expected {old:#x}"
+            assert await lite.read(addr) == model.read(addr), f"{addr:#05x} after the write"
+    assert await lite.read(job.IRQ_ENABLE) == model.read(job.IRQ_ENABLE)
+
+
+class Manager:
+    """AXI4-Lite manager with independent AW, W and AR drivers, random gaps and random RREADY and BREADY.
+
+    A monitor logs every handshake with its cycle, so the test can put the accesses in the
+    order the port accepted them.
+    """
+
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.handshakes = {"aw": [], "w": [], "ar": [], "r": [], "b": []}
+        self.ready_rate = 1.0
+        self.running = True
+
+    async def _monitor(self):
+        dut = self.dut
+        payload = {
+            "aw": lambda: int(dut.s_axil_awaddr.value),
+            "w": lambda: (int(dut.s_axil_wdata.value), int(dut.s_axil_wstrb.value)),
+            "ar": lambda: int(dut.s_axil_araddr.value),
+            "r": lambda: int(dut.s_axil_rdata.value),
+            "b": lambda: None,
+        }
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            for name, log in self.handshakes.items():
+                valid = getattr(dut, f"s_axil_{name}valid").value
+                ready = getattr(dut, f"s_axil_{name}ready").value
+                if valid == 1 and ready == 1:
+                    log.append((dut._hist.cycle, payload[name]()))
+
+    async def _responses(self):
+        dut = self.dut
+        while self.running:
+            await FallingEdge(dut.clk)
+            if self.rng.random() < 0.05:
+                self.ready_rate = self.rng.choice((0.0, 0.2, 0.6, 1.0))
+            dut.s_axil_rready.value = int(self.rng.random() < self.ready_rate)
+            dut.s_axil_bready.value = int(self.rng.random() < self.ready_rate)
+
+    async def _drive(self, name, items, load, max_gap):
+        dut = self.dut
+        valid = getattr(dut, f"s_axil_{name}valid")
+        ready = getattr(dut, f"s_axil_{name}ready")
+        await FallingEdge(dut.clk)
+        for item in items:
+            for _ in range(self.rng.choice((0, 0, 1, 2, self.rng.randrange(max_gap + 1)))):
+                await FallingEdge(dut.clk)
+            load(item)
+            valid.value = 1
+            while True:
+                await ReadOnly()
+                taken = ready.value == 1
+                await FallingEdge(dut.clk)
+                if taken:
+                    break
+            valid.value = 0
+
+    async def run(self, writes, reads, max_gap=12):
+        dut = self.dut
+
+        def load_aw(item):
+            dut.s_axil_awaddr.value = item[0]
+
+        def load_w(item):
+            dut.s_axil_wdata.value = item[1]
+            dut.s_axil_wstrb.value = item[2]
+
+        def load_ar(item):
+            dut.s_axil_araddr.value = item
+
+        monitor = cocotb.start_soon(self._monitor())
+        responses = cocotb.start_soon(self._responses())
+        drivers = [
+            cocotb.start_soon(self._drive("aw", writes, load_aw, max_gap)),
+            cocotb.start_soon(self._drive("w", writes, load_w, max_gap)),
+            cocotb.start_soon(self._drive("ar", reads, load_ar, max_gap)),
+        ]
+        for driver in drivers:
+            await driver
+        for _ in range(2000):
+            if len(self.handshakes["r"]) == len(reads) and len(self.handshakes["b"]) == len(writes):
+                break
+            await FallingEdge(dut.clk)
+        self.running = False
+        await responses
+        await FallingEdge(dut.clk)
+        dut.s_axil_rready.value = 0
+        dut.s_axil_bready.value = 0
+        monitor.cancel()
+
+
+def random_accesses(rng, count):
+    plain = [job.CNP_OFFSET, job.DEF_ITER, job.IRQ_ENABLE, job.CODE_DIM, job.RING_HEAD + job.RING_STRIDE,
+             job.CPL_BASE_LO, HIST_CTRL]
+    windows = [hist_address(code, bin_index) for code in (1, 6, 11) for bin_index in (1, 17)]
+    writes, reads = [], []
+    for _ in range(count):
+        kind = rng.random()
+        if kind < 0.2:
+            codes_mask = (1 << rng.choice((1, 6, 11))) | (rng.random() < 0.3) << rng.choice((1, 6, 11))
+            writes.append((HIST_CLEAR, codes_mask | rng.getrandbits(16) << 16, rng.choice((0x1, 0x3, 0xF, 0x2))))
+        elif kind < 0.25:
+            writes.append((rng.choice(windows), rng.getrandbits(32), 0xF))
+        else:
+            addr = rng.choice(plain)
+            data = rng.getrandbits(32)
+            # READ_CLEAR stays 0 here, because it is taken as of the AR handshake and not in access order
+            if addr == HIST_CTRL:
+                data &= 0x7
+            writes.append((addr, data, rng.randrange(16)))
+    for _ in range(count):
+        reads.append(rng.choice(plain + windows + windows + [HIST_CLEAR]))
+    return writes, reads, windows
+
+
+@cocotb.test(timeout_time=200_000 * CLK_NS, timeout_unit="ns")
+async def random_access_order(dut):
+    """Random AR, AW and W timing with random R and B stalls, checked against accesses applied in acceptance order."""
+    lite = await start(dut, clear=False)
+    await lite.write(HIST_CTRL, 0)
+    hist = dut._hist
+    model = Registers()
+    for seed in range(4):
+        rng = random.Random(100 + seed)
+        for code in range(16):
+            for bin_index in range(HIST_BINS):
+                hist.counts[(code, bin_index)] = rng.randrange(1, 1 << 32)
+        counts = dict(hist.counts)
+        writes, reads, windows = random_accesses(rng, 150)
+
+        manager = Manager(dut, rng)
+        await manager.run(writes, reads, max_gap=4 + 8 * seed)
+        log = manager.handshakes
+        assert len(log["r"]) == len(reads) and len(log["b"]) == len(writes), (
+            f"seed {seed}: {len(log['r'])} of {len(reads)} R, {len(log['b'])} of {len(writes)} B")
+        assert [addr for _, addr in log["aw"]] == [addr for addr, _, _ in writes]
+        assert [addr for _, addr in log["ar"]] == reads
+
+        # a write is accepted with the later of AW and W, and a read in that cycle goes first
+        order = [(max(aw[0], w[0]), 1, index, writes[index]) for index, (aw, w) in enumerate(zip(log["aw"], log["w"]))]
+        order += [(cycle, 0, index, addr) for index, (cycle, addr) in enumerate(log["ar"])]
+        expected = []
+        for _, is_write, _, access in sorted(order):
+            if is_write:
+                addr, data, strobe = access
+                if addr == HIST_CLEAR:
+                    mask = data & sum(0xFF << 8 * lane for lane in range(2) if strobe >> lane & 1)
+                    for code, bin_index in counts:
+                        if mask >> code & 1:
+                            counts[(code, bin_index)] = 0
+                elif addr not in windows:
+                    model.write(addr, data, strobe)
+            else:
+                if access in windows:
+                    code, bin_index = (access - HIST_BASE) // HIST_CODE_STRIDE, (access % HIST_CODE_STRIDE) // 4
+                    expected.append(counts[(code, bin_index)])
+                else:
+                    expected.append(model.read(access))
+        got = [data for _, data in log["r"]]
+        for index, (value, reference) in enumerate(zip(got, expected)):
+            assert value == reference, (
+                f"seed {seed}, read {index} of {reads[index]:#05x} accepted at cycle {log['ar'][index][0]}: "
+                f"{value:#x}, expected {reference:#x}")
+        assert hist.counts == counts, f"seed {seed}: counters differ from the reference after the run"
+    assert not hist.failures, hist.failures
+
+
 REGS_TESTS = [
     "reset_values_and_access", "byte_strobes", "ring_base_locked_while_enabled", "hardware_inputs",
     "w1c_against_hardware_set", "read_and_write_in_one_cycle", "commit_every_code",
     "commit_refused_and_invalidate", "commit_while_commit_runs", "entry_ports", "interrupt_coalescing",
     "access_right_after_reset", "abort_command", "hist_registers", "hist_window_reads", "hist_read_ordering",
+    "write_behind_stalled_read", "read_behind_stalled_write", "read_and_write_with_stalled_responses",
+    "random_access_order",
 ]
 
 
