@@ -251,13 +251,13 @@ FILTER  Events counted
 ======  =====================================================================
 
 Counters saturate at 2^32 - 1 and never wrap. A window read returns the
-counter. When HIST_CTRL.READ_CLEAR is 1 in the cycle the read's AR is
-accepted, the read also sets the counter to 0, in one step that is ordered
-with the events, so every counted event is returned by exactly one read. This
-lets software take interval counts without losing the events that arrive
-between a read and a clear. Saturation then applies within one interval. A
-write to the window is ignored and answered OKAY, and READ_CLEAR has no effect
-on bin 0.
+counter. When HIST_CTRL.READ_CLEAR is 1, as the register writes accepted
+before the read left it, the read also sets the counter to 0, in one step that
+is ordered with the events, so every counted event is returned by exactly one
+read. This lets software take interval counts without losing the events that
+arrive between a read and a clear. Saturation then applies within one
+interval. A write to the window is ignored and answered OKAY, and READ_CLEAR
+has no effect on bin 0.
 
 HIST_CLEAR sets the 32 counters of every code whose mask bit is 1 to 0. It
 acts when byte 0 or byte 1 of the register is written, and the mask bits of a
@@ -440,6 +440,12 @@ RING_HEAD write during a descriptor fetch             The new value counts from 
                                                       after the write. No descriptor is read twice
                                                       or skipped
 Register read and write in the same cycle             The read returns the value before the write
+Register accesses while R or B is held                Reads and writes are served one at a time in the
+                                                      order their AR, or the later of their AW and W,
+                                                      was accepted, a read first when both come in one
+                                                      cycle. An access is never served before an
+                                                      earlier one, so a held R or B can hold back the
+                                                      accesses behind it
 W1C clear and hardware set of one bit in one cycle    The bit stays set
 SLOT_INVALIDATE while a job holds the slot            Applied when the job releases the slot
 INVALIDATE of a code that jobs use                    New descriptors get BAD_CODE at once, running jobs
@@ -471,10 +477,11 @@ HIST_CTRL write with events in flight                 ENABLE and FILTER apply to
                                                       are started from the cycle the write acts.
                                                       Events taken before are counted under the old
                                                       values
-HIST_CTRL.READ_CLEAR write and window read            The read uses the READ_CLEAR value in force in the
-                                                      cycle its AR is accepted, so a read accepted in
-                                                      the cycle of the write's AW and W uses the old
-                                                      value
+HIST_CTRL.READ_CLEAR write and window read            The read uses the READ_CLEAR value left by the
+                                                      register writes accepted before it, so a read
+                                                      accepted in the cycle of the write's AW and W
+                                                      uses the old value, even when an earlier response
+                                                      is still held
 Saturated counter                                     Stays at 2^32 - 1. A read with READ_CLEAR returns
                                                       2^32 - 1 and sets the counter to 0
 ====================================================  ===================================================
