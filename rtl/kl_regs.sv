@@ -192,7 +192,6 @@ module kl_regs
   logic hist_ctrl_wr;
   kl_hist_ctrl_t hist_ctrl_now;
   logic hist_read_clear_now;
-  logic ar_read_clear_q;
   logic hist_rd;
   logic hist_wait_q;
   logic hist_ack_q;
@@ -542,17 +541,13 @@ module kl_regs
     end
   end
 
-  // window reads, with READ_CLEAR as of the AR handshake
+  // window reads
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_read_clear_q <= 1'b0;
       hist_rd_req_valid <= 1'b0;
       hist_wait_q <= 1'b0;
       hist_ack_q <= 1'b0;
     end else begin
-      if (s_axil_arvalid && s_axil_arready) begin
-        ar_read_clear_q <= hist_read_clear_now;
-      end
       if (hist_rd) begin
         hist_rd_req_valid <= 1'b1;
       end else if (hist_rd_req_ready) begin
@@ -571,7 +566,9 @@ module kl_regs
     if (hist_rd) begin
       hist_rd_req.code  <= rd_word[HIST_BIN_BITS+:CODE_BITS];
       hist_rd_req.bin   <= rd_word[HIST_BIN_BITS-1:0];
-      hist_rd_req.clear <= ar_read_clear_q;
+      // Accesses are served in the order they were accepted, so the READ_CLEAR seen here is
+      // the one left by every write accepted before this read and by none accepted after.
+      hist_rd_req.clear <= hist_read_clear_now;
     end
     if (hist_rd_rsp_valid) begin
       hist_count_q <= hist_rd_rsp.count;

@@ -1003,7 +1003,8 @@ async def hist_window_reads(dut):
 async def hist_read_ordering(dut):
     """A read accepted with a HIST_CLEAR's AW and W reaches kl_hist first, a later one after it.
 
-    A read accepted with a HIST_CTRL write's AW and W uses the old READ_CLEAR.
+    A read accepted with a HIST_CTRL write's AW and W uses the old READ_CLEAR, because the read is
+    served first.
     """
     lite = await start(dut, clear=False)
     hist = dut._hist
@@ -1310,9 +1311,6 @@ def random_accesses(rng, count):
         else:
             addr = rng.choice(plain)
             data = rng.getrandbits(32)
-            # READ_CLEAR stays 0 here, because it is taken as of the AR handshake and not in access order
-            if addr == HIST_CTRL:
-                data &= 0x7
             writes.append((addr, data, rng.randrange(16)))
     for _ in range(count):
         reads.append(rng.choice(plain + windows + windows + [HIST_CLEAR]))
@@ -1358,8 +1356,11 @@ async def random_access_order(dut):
                     model.write(addr, data, strobe)
             else:
                 if access in windows:
+                    # READ_CLEAR is the one left by the writes accepted before the read
                     code, bin_index = (access - HIST_BASE) // HIST_CODE_STRIDE, (access % HIST_CODE_STRIDE) // 4
                     expected.append(counts[(code, bin_index)])
+                    if model.read(HIST_CTRL) >> 3 & 1:
+                        counts[(code, bin_index)] = 0
                 else:
                     expected.append(model.read(access))
         got = [data for _, data in log["r"]]
