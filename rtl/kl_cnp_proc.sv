@@ -219,13 +219,20 @@ module kl_cnp_proc
   assert property (@(posedge clk) disable iff (!rst_n) !(in_cmd.merge_wr && cmd_q.merge_wr))
   else $error("kl_cnp_proc: two writes to the merge RAM in one cycle");
 
-  // Results are stored in the cycle they appear, b_1 one cycle later when it comes with out_1
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (cmd_q.merge_wr |-> fwd_done) and (cmd_q.buf_wr_merge |-> merge_done) and
-      (cmd_q.buf_wr_bwd |-> bwd_done || $past(
+  // Results are stored in the cycle they appear, b_1 one cycle later when it comes with out_1.
+  // The checks skip time zero, where a random start state can show a clock edge before the
+  // testbench has lowered rst_n.
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cmd_q.merge_wr |-> fwd_done)
+  else $error("kl_cnp_proc: forward result stored outside its write cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cmd_q.buf_wr_merge |-> merge_done)
+  else $error("kl_cnp_proc: merge result stored outside its write cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    cmd_q.buf_wr_bwd |-> bwd_done || $past(
       bwd_done
-  )))
-  else $error("kl_cnp_proc: result stored outside its write cycle");
+  ))
+  else $error("kl_cnp_proc: backward result stored outside its write cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n) cmd_q.out_load |=> kl_msg_ok(
       out_q
