@@ -280,3 +280,108 @@ new fetch (still one every 279 cycles on n384_r13).
        descriptor still completes exactly once.
      - kl_jobq ``test_kl_jobq_flush_behind_head`` (every gap from 0 to 5
        cycles)
+   * - DR-25
+     - Software writes FLUSH for a disabled ring with six descriptors posted,
+       and the read of the fifth one gets SLVERR. The read error rewinds the
+       fetch to the descriptor after it, and the flushed range had ended when
+       the fetch pointer passed its end, so once software re-enables the ring
+       the sixth descriptor is read again and runs normally, writing memory
+       that software has given up.
+     - Medium
+     - Fixed. Each ring holds its flushed range until RING_TAIL has passed its
+       end, so a rewind inside it reads the rest as flushed, with or without
+       a re-enable. The interface specification has rows for a read error
+       inside a flushed range and for a FLUSH while a read error pauses the
+       ring.
+     - kl_jobq ``flush_then_read_error`` and ``read_error_then_flush``, and
+       top-level ``FlushThenDescErrorTest`` and ``DescErrorThenFlushTest``
+       (both fail on the fetch before the fix)
+
+Histogram unit
+--------------
+
+The histogram unit was planned after release 1.0, and the plan got the same
+review before its RTL was written (H-1 to H-4). Once the RTL had landed, a
+second reviewer worked cases through the RTL of the unit and of the register
+and job queue changes against the interface specification, with probe
+simulations, and found H-5 to H-7. That reviewer found no wrong count, lost or
+doubled event or hang in kl_hist itself, and checked among others the
+forwarding between operations on one word in consecutive cycles, a HIST_CLEAR
+in the cycle of an issue or of a pass word, 32-bit saturation with events
+queued during a pass, and the reset pass from three random RAM states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H-1
+     - Three records of one code in three cycles and a window read. The plan
+       placed the counters behind the 1R1W wrapper while its RAM section
+       listed only one-port macros, and every update is a read and a write.
+     - High
+     - Two counters to a 64-bit word in one RAM on two 1R1W register-file
+       tiles, with whole-word read-modify-writes through one pipeline that
+       forwards the writes still in flight. Window reads, clear words and
+       events take the pipeline in that fixed order, with the waits stated in
+       the design document.
+     - kl_hist ``same_word``, top-level ``HistBackToBackTest``, and the proof
+       ``kl_hist_count`` (unbounded)
+   * - H-2
+     - rst_n rises and HIST[15][31] is read in the first cycle after the ports
+       open, long before a zeroing pass reaches its word, so it returns the
+       RAM's power-up contents.
+     - Medium
+     - A zero mark per RAM word, set by reset and by HIST_CLEAR. A marked word
+       reads as 0 without a RAM read, and STATUS.HIST_BUSY shows the pass.
+     - kl_hist ``reset_pass`` from a random start state, top-level
+       ``HistResetTest`` (seeds 1, 2 and 4)
+   * - H-3
+     - Software reads the 32 bins of a code and then clears it, and an event
+       counted between the read and the clear is lost. Without clears, a
+       saturated bin freezes every later difference.
+     - Medium
+     - READ_CLEAR: each window read is a read that writes 0 in the update
+       pipeline, and it also takes and drops the events of its counter still
+       queued, so every event is returned by exactly one read.
+     - kl_hist ``random_traffic``, the proof ``kl_hist_count`` (unbounded),
+       top-level ``HistReadClearTest`` (the sum of all reads equals the
+       model's count)
+   * - H-4
+     - A NEW fails with READ_ERR and its slot goes invalid, and the COMBINE
+       behind it decodes one redundancy version alone but would be counted
+       as combined.
+     - Low
+     - The event's kind is what the load did. kl_ratematch reports whether it
+       added onto a valid slot, and the job table carries that bit to the
+       completion path.
+     - kl_ratematch ``load_kind``, kl_jobq ``hist_events``, top-level
+       ``HistReadErrorTest``
+   * - H-5
+     - The manager holds RREADY low on a read of ID, then a read of HIST[3][7]
+       (count 5) is accepted, then a HIST_CLEAR of code 3. The register
+       interface started the clear first, because the read waited for RVALID
+       to fall and the write did not wait for the read, and the window read
+       returned 0. The mirror case with BREADY held let a later read overtake
+       the clear. A HIST_CTRL read and write in one cycle with R held read
+       the new value.
+     - Medium
+     - The register interface serves reads and writes in the order they were
+       accepted, a read first when both come in one cycle, and a window read
+       takes READ_CLEAR when it is served. The interface specification has a
+       row for accesses while R or B is held.
+     - kl_regs ``write_behind_stalled_read``, ``read_behind_stalled_write``,
+       ``read_and_write_with_stalled_responses`` and ``random_access_order``
+       (random R and B stalls against a reference in acceptance order)
+   * - H-6
+     - With RREADY held on an earlier read, a window read accepted at cycle
+       344 was answered at cycle 372, so the 16-cycle bound of the
+       specification cannot hold.
+     - Low
+     - The specification states the bound for R and B not held and no earlier
+       access waiting.
+     - Every top-level histogram test checks the bound on each window read
