@@ -523,6 +523,7 @@ class HistTrafficTest(HistBaseTest):
 
     code_names = ("n192_r12", "n288_r23", "n384_r13")
     frames = 24
+    iter_limits = (2, 4)
     points = {"n192_r12": (1.0, 2.0, 3.0, CLEAN_EBN0), "n288_r23": (1.5, 2.5, 3.5, CLEAN_EBN0),
               "n384_r13": (1.0, 2.0, 3.0, CLEAN_EBN0)}
 
@@ -541,7 +542,7 @@ class HistTrafficTest(HistBaseTest):
             combine = int(slot in used and self.rng.random() < 0.5)
             used.add(slot)
             ebn0 = self.points[name][int(self.rng.integers(4))]
-            iter_limit = int(self.rng.integers(2, 5))
+            iter_limit = int(self.rng.integers(self.iter_limits[0], self.iter_limits[1] + 1))
             items[ring].append(self.noisy_decode(name, ebn0, rv=int(self.rng.integers(4)), slot=slot,
                                                  combine=combine, iter_limit=iter_limit))
 
@@ -556,6 +557,16 @@ class HistTrafficTest(HistBaseTest):
         items[1].append(broken)
         for ring, ring_items in items.items():
             await self.post(ring, ring_items)
+
+
+@pyuvm.test(timeout_time=8 * TIMEOUT_US, timeout_unit="us")
+class HistTrafficLongTest(HistTrafficTest):
+    """The traffic test with 120 decodes, ITER 1 to 8 and the default limit (ITER 0)."""
+
+    frames = 120
+    iter_limits = (0, 8)
+    ring_size_log2 = 6
+    max_cycles = 2_000_000
 
 
 @pyuvm.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")

@@ -34,6 +34,11 @@ def test_hist_traffic_three_codes():
     run("HistTrafficTest")
 
 
+@pytest.mark.slow
+def test_hist_traffic_long():
+    run("HistTrafficLongTest", timeout_s=7200)
+
+
 def test_hist_ctrl_in_traffic():
     run("HistControlTest")
 
