@@ -369,7 +369,8 @@ of HIST_CLEAR returns 0, and that HIST_BUSY reads 1 while a pass must still run
        BAD_DESC and a READ_ERR job. Bins are read now and then during the
        traffic.
      - Every bin of the three codes at the end, and each read during the
-       traffic within its bounds.
+       traffic within its bounds. HistTrafficLongTest (``make test-slow``)
+       runs 120 decodes with ITER 0 to 8 the same way.
    * - HistControlTest
      - 16 decodes of n192_r12, NEW and then COMBINE on six slots, while
        HIST_CTRL steps through ENABLE off and the four FILTER values at random
