@@ -21,6 +21,11 @@ export POST_MACRO_PLACE_TCL = $(SYN_DIR)macro_snap.tcl
 export GDS_ALLOW_EMPTY = fake.*
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)final_checks.tcl
 
+# The repair after the clock tree runs in the hook, once the SDC's virtual clock has
+# the tree's latency
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(SYN_DIR)virtual_latency.tcl
+
 # Pins on every track, because kl_regs alone has more ports than a die of its
 # area has places for at every second track
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
@@ -31,18 +36,16 @@ export PLACE_DENSITY ?= 0.60
 
 # Per-unit settings, each with its reason
 
-# kl_layer_front has 9,698 pins, too many for the die edge at 45 %, and its port-to-register paths need a larger hold budget
+# kl_layer_front has 9,698 pins, too many for the die edge at 45 %
 ifeq ($(DESIGN_NAME),kl_layer_front)
 export CORE_UTILIZATION = 30
-export POST_CTS_TCL = $(SYN_DIR)hold_budget.tcl
 endif
 
-# kl_dma at 45 % ended with 3 router DRC violations and 0.7 ps short of hold at BC.
-# At 40 % the RTL without the write-port bubble left 3 violations at a slot RAM pin
-# whose driver was placed across the macro, so we give the placer more room.
+# kl_dma at 45 % ended with 3 router DRC violations. At 40 % the RTL without the
+# write-port bubble left 3 violations at a slot RAM pin whose driver was placed across
+# the macro, so we give the placer more room.
 ifeq ($(DESIGN_NAME),kl_dma)
 export CORE_UTILIZATION = 35
-export HOLD_SLACK_MARGIN = 5
 endif
 
 # kl_ratematch at a 2 um halo put a staging tile's pin column 2 um from the next
@@ -51,19 +54,13 @@ ifeq ($(DESIGN_NAME),kl_ratematch)
 export MACRO_PLACE_HALO = 5 5
 endif
 
-# Input ports of kl_vnu_dec feed 7,900 registers through at most a mux, past the flow's hold repair budget
-ifeq ($(DESIGN_NAME),kl_vnu_dec)
-export POST_CTS_TCL = $(SYN_DIR)hold_budget.tcl
-endif
-
-# kl_layer_back has 18,363 pins, which need a die edge of about 880 um, and the same hold budget as the front end
+# kl_layer_back has 18,363 pins, which need a die edge of about 880 um
 ifeq ($(DESIGN_NAME),kl_layer_back)
 export CORE_UTILIZATION = 19
-export POST_CTS_TCL = $(SYN_DIR)hold_budget.tcl
 endif
 
-# kl_layer_mem's ports feed its banks directly, and without a skew limit its 288 macros are clocked 330 ps before its registers
+# Without a skew limit kl_layer_mem's 288 macros are clocked 330 ps before its registers,
+# and every register-to-macro path then needs that much hold padding
 ifeq ($(DESIGN_NAME),kl_layer_mem)
-export POST_CTS_TCL = $(SYN_DIR)hold_budget.tcl
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 40
 endif
