@@ -142,6 +142,10 @@ module kl_regs_commit
   logic [GF_BITS-1:0] next_log_w_mod;
   logic [GF_BITS-1:0] step_log_a;
   logic [GF_BITS-1:0] step_log_b;
+  logic [GF_BITS-1:0] step_log_a_q;
+  logic [GF_BITS-1:0] step_log_b_q;
+  logic last_step_q;
+  logic weight_add_q;
   kl_sym_t w_sym;
   kl_sym_t aw_sym;
   kl_sym_t b0_sym;
@@ -200,14 +204,16 @@ module kl_regs_commit
     end
   end
 
-  // weight steps, w_(j+1) = w_j a_j / b_(j+1) and D = w_(mb-1) a_(mb-1) + b_0
+  // Weight steps, w_(j+1) = w_j a_j / b_(j+1) and D = w_(mb-1) a_(mb-1) + b_0. Each step
+  // takes two cycles: the first registers the step's coefficient logs and the second adds them,
+  // because the row select and the two modular adds missed the clock as one cycle.
   assign step_log_a = log_a_q[step_q];
   assign step_log_b = last_step ? '0 : log_b_q[step_q+1'b1];
   assign last_step = MbBits'(step_q) == mb_q - MbBits'(1);
-  assign with_a = log_w_q + step_log_a;
+  assign with_a = log_w_q + step_log_a_q;
   assign with_a_mod = with_a >= (GF_BITS + 1)'(Order) ? GF_BITS'(with_a - Order) :
       with_a[GF_BITS-1:0];
-  assign next_log_w = with_a_mod + GF_BITS'(Order - step_log_b);
+  assign next_log_w = with_a_mod + GF_BITS'(Order - step_log_b_q);
   assign next_log_w_mod = next_log_w >= (GF_BITS + 1)'(Order) ? GF_BITS'(next_log_w - Order) :
       next_log_w[GF_BITS-1:0];
 
@@ -239,6 +245,7 @@ module kl_regs_commit
       req_count_q <= '0;
       rsp_count_q <= '0;
       step_q <= '0;
+      weight_add_q <= 1'b0;
       rsp_valid_q <= 1'b0;
       done <= 1'b0;
     end else begin
@@ -273,12 +280,16 @@ module kl_regs_commit
         end
         ST_CLOSE: begin
           step_q  <= '0;
+          weight_add_q <= 1'b0;
           state_q <= ST_WEIGHTS;
         end
         ST_WEIGHTS: begin
-          step_q <= step_q + 1'b1;
-          if (last_step) begin
-            state_q <= ST_DONE;
+          weight_add_q <= !weight_add_q;
+          if (weight_add_q) begin
+            step_q <= step_q + 1'b1;
+            if (last_step_q) begin
+              state_q <= ST_DONE;
+            end
           end
         end
         ST_DONE: begin
@@ -395,11 +406,17 @@ module kl_regs_commit
     end
 
     if (state_q == ST_WEIGHTS) begin
-      weight_q[step_q] <= w_sym;
-      log_w_q <= next_log_w_mod;
-      if (last_step) begin
-        closing_q <= aw_sym ^ b0_sym;
-        fail_singular_q <= (aw_sym ^ b0_sym) == '0;
+      if (!weight_add_q) begin
+        step_log_a_q <= step_log_a;
+        step_log_b_q <= step_log_b;
+        last_step_q  <= last_step;
+      end else begin
+        weight_q[step_q] <= w_sym;
+        log_w_q <= next_log_w_mod;
+        if (last_step_q) begin
+          closing_q <= aw_sym ^ b0_sym;
+          fail_singular_q <= (aw_sym ^ b0_sym) == '0;
+        end
       end
     end
   end
