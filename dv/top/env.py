@@ -312,6 +312,17 @@ class KlEnv(uvm_env):
                 channel.pause = False
 
     async def start(self):
+        # In silicon the block's asynchronous clears act on the level of the synchronized reset,
+        # while an event-driven simulator acts only on its falling edge, and a random start can
+        # leave the synchronizer's flops at 0 with no edge to come. Starting them at 1 gives that
+        # edge when rst_n falls before the first clock, and their own start value cannot matter,
+        # because rst_n clears them.
+        # The synthesized netlist has no flops by these names, and it starts from X anyway.
+        synchronizer = getattr(self.dut, "u_reset", None)
+        if synchronizer is not None:
+            synchronizer.meta_q.value = 1
+            synchronizer.sync_q.value = 1
+
         # reset falls before the first clock edge, so no port is sampled while still unknown
         self.dut.rst_n.value = 1
         await Timer(1, unit="ns")

@@ -1370,16 +1370,6 @@ class RandomStartEnv(KlEnv):
         # the parent class builds the checker, so only its class is changed here
         self.checker.__class__ = RandomStartProtocolChecker
 
-    async def start(self):
-        # In silicon the block's asynchronous clears act on the level of the synchronized reset.
-        # An event-driven simulator only acts on its falling edge, and a random start can leave the
-        # synchronizer's flops at 0 already, with no edge to come. Starting them at 1 gives that
-        # edge when rst_n falls before the first clock, and the flops' own start value cannot
-        # matter because rst_n clears them.
-        self.dut.u_reset.meta_q.value = 1
-        self.dut.u_reset.sync_q.value = 1
-        await super().start()
-
 
 @pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 class RandomStartTest(ReleaseTest):
