@@ -19,6 +19,7 @@ opt_clean
 select -set proved c:u_dut.u_props.rd_burst_shape c:u_dut.u_props.rd_ar_stable c:u_dut.u_props.rd_rready %u %u
 select -assert-count 3 @proved
 chformal -assert -remove @proved %n
+chformal -cover -remove
 
 [files]
 rtl/kl_pkg.sv

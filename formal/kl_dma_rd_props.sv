@@ -3,15 +3,17 @@ module kl_dma_rd_props
   import kl_pkg::*;
 #(
     parameter kl_cfg_t Cfg = KL_CFG,
+    parameter type req_t = kl_dma_req_t,
+    parameter type rdata_t = kl_dma_rdata_t,
     localparam int unsigned AddrBits = Cfg.axi_addr_bits,
     localparam int unsigned IdBits = Cfg.axi_id_bits
 ) (
     input logic                               clk,
     input logic                               rst_n,
-    input kl_dma_req_t   [DMA_RD_CLIENTS-1:0] rd_req,
+    input req_t          [DMA_RD_CLIENTS-1:0] rd_req,
     input logic          [DMA_RD_CLIENTS-1:0] rd_req_valid,
     input logic          [DMA_RD_CLIENTS-1:0] rd_req_ready,
-    input kl_dma_rdata_t [DMA_RD_CLIENTS-1:0] rd_data,
+    input rdata_t        [DMA_RD_CLIENTS-1:0] rd_data,
     input logic          [DMA_RD_CLIENTS-1:0] rd_data_valid,
     input logic          [DMA_RD_CLIENTS-1:0] rd_data_ready,
     /* verilator lint_off SYMRSVDWORD */
@@ -37,7 +39,10 @@ module kl_dma_rd_props
   localparam int unsigned Bytes = Cfg.axi_data_bits / 8;
   localparam int unsigned OffsetBits = $clog2(Bytes);
   localparam int unsigned BeatAddrBits = AddrBits - OffsetBits;
-  localparam int unsigned CountBits = 17 - OffsetBits;
+  localparam int unsigned SizeBits = $bits(rd_req[0].len);
+  localparam int unsigned SumBits = (SizeBits > OffsetBits ? SizeBits : OffsetBits) + 2;
+  localparam int unsigned MaxBeats = (2 * (Bytes - 1) + (1 << SizeBits) - 1) / Bytes;
+  localparam int unsigned CountBits = $clog2(MaxBeats + 1);
   localparam int unsigned LenBits = $clog2(MaxBurst);
   localparam int unsigned BurstPtrBits = $clog2(MaxReads);
   localparam int unsigned OutBits = $clog2(MaxReads + 2);
@@ -239,9 +244,10 @@ module kl_dma_rd_props
               hit: 1'b0,
               job: rd_req[client].job,
               next: rd_req[client].addr[AddrBits-1:OffsetBits],
-              left: count_t'((17'(rd_req[client].addr[OffsetBits-1:0]) + 17'(rd_req[client].len)
-                  + 17'(Bytes - 1)) >> OffsetBits),
-              out_beats: count_t'((17'(rd_req[client].len) + 17'(Bytes - 1)) >> OffsetBits),
+              left: count_t'((SumBits'(rd_req[client].addr[OffsetBits-1:0])
+                  + SumBits'(rd_req[client].len) + SumBits'(Bytes - 1)) >> OffsetBits),
+              out_beats: count_t'((SumBits'(rd_req[client].len) + SumBits'(Bytes - 1))
+                  >> OffsetBits),
               delivered: '0,
               tail: {1'b0, rd_req[client].len[OffsetBits-1:0] - 1'b1} + 1'b1
           };
@@ -338,4 +344,7 @@ module kl_dma_rd_props
 
 endmodule
 
+// the proof harnesses bind their own copy with their narrow request and data types
+`ifndef FORMAL
 bind kl_dma_rd kl_dma_rd_props #(.Cfg(Cfg)) u_props (.*);
+`endif

@@ -20,6 +20,7 @@ opt_clean
 select -set proved c:u_dut.u_props.rd_outstanding c:u_dut.u_props.rd_ar_order c:u_dut.u_props.rd_capacity c:u_dut.u_props.g_stream* %u %u %u
 select -assert-count 6 @proved
 chformal -assert -remove @proved %n
+chformal -cover -remove
 
 [files]
 rtl/kl_pkg.sv

@@ -19,6 +19,7 @@ opt_clean
 select -set proved c:u_dut.u_props.wr_aw_stable c:u_dut.u_props.wr_bready %u
 select -assert-count 2 @proved
 chformal -assert -remove @proved %n
+chformal -cover -remove
 
 [files]
 rtl/kl_pkg.sv

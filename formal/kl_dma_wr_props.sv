@@ -3,13 +3,14 @@ module kl_dma_wr_props
   import kl_pkg::*;
 #(
     parameter kl_cfg_t Cfg = KL_CFG,
+    parameter type req_t = kl_dma_req_t,
     localparam int unsigned AddrBits = Cfg.axi_addr_bits,
     localparam int unsigned DataBits = Cfg.axi_data_bits,
     localparam int unsigned IdBits = Cfg.axi_id_bits
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
-    input kl_dma_req_t   [DMA_WR_CLIENTS-1:0]   wr_req,
+    input req_t          [DMA_WR_CLIENTS-1:0]   wr_req,
     input logic          [DMA_WR_CLIENTS-1:0]   wr_req_valid,
     input logic          [DMA_WR_CLIENTS-1:0]   wr_req_ready,
     input logic          [DMA_WR_CLIENTS-1:0]   wr_data_last,
@@ -42,7 +43,10 @@ module kl_dma_wr_props
   localparam int unsigned Bytes = DataBits / 8;
   localparam int unsigned OffsetBits = $clog2(Bytes);
   localparam int unsigned BeatAddrBits = AddrBits - OffsetBits;
-  localparam int unsigned CountBits = 17 - OffsetBits;
+  localparam int unsigned SizeBits = $bits(wr_req[0].len);
+  localparam int unsigned SumBits = (SizeBits > OffsetBits ? SizeBits : OffsetBits) + 2;
+  localparam int unsigned MaxBeats = (2 * (Bytes - 1) + (1 << SizeBits) - 1) / Bytes;
+  localparam int unsigned CountBits = $clog2(MaxBeats + 1);
   localparam int unsigned LenBits = $clog2(MaxBurst);
   localparam int unsigned OutBits = $clog2(MaxWrites + 2);
   // Requests are tracked from their accept to their response, eight per client
@@ -291,9 +295,10 @@ module kl_dma_wr_props
               open: 1'b1,
               job: wr_req[client].job,
               next: wr_req[client].addr[AddrBits-1:OffsetBits],
-              left: count_t'((17'(wr_req[client].addr[OffsetBits-1:0]) + 17'(wr_req[client].len)
-                  + 17'(Bytes - 1)) >> OffsetBits),
-              data_left: count_t'((17'(wr_req[client].len) + 17'(Bytes - 1)) >> OffsetBits),
+              left: count_t'((SumBits'(wr_req[client].addr[OffsetBits-1:0])
+                  + SumBits'(wr_req[client].len) + SumBits'(Bytes - 1)) >> OffsetBits),
+              data_left: count_t'((SumBits'(wr_req[client].len) + SumBits'(Bytes - 1))
+                  >> OffsetBits),
               unacked: '0,
               err: 1'b0
           };
@@ -424,7 +429,10 @@ module kl_dma_wr_props
 
 endmodule
 
+// the proof harnesses bind their own copy with their narrow request type
+`ifndef FORMAL
 bind kl_dma_wr kl_dma_wr_props #(.Cfg(Cfg)) u_props (
     .wr_data_last ({wr_data[2].last, wr_data[1].last, wr_data[0].last}),
     .*
 );
+`endif

@@ -20,6 +20,7 @@ opt_clean
 select -set proved c:u_dut.u_props.wr_burst_shape c:u_dut.u_props.wr_w_stable c:u_dut.u_props.wr_outstanding c:u_dut.u_props.wr_w_len c:u_dut.u_props.wr_aw_order c:u_dut.u_props.wr_capacity c:u_dut.u_props.g_rsp_check* %u %u %u %u %u %u
 select -assert-count 9 @proved
 chformal -assert -remove @proved %n
+chformal -cover -remove
 
 [files]
 rtl/kl_pkg.sv

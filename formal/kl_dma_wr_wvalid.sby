@@ -19,6 +19,7 @@ opt_clean
 select -set proved c:u_dut.u_props.wr_w_burst
 select -assert-count 1 @proved
 chformal -assert -remove @proved %n
+chformal -cover -remove
 
 [files]
 rtl/kl_pkg.sv
