@@ -121,20 +121,13 @@ figures.
 | Mutants, 30 deliberate one-line test bugs | every row killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent with eqy from reset, none waived | `make mutants` (proofs by `python3 dv/mutants/equiv.py MNN`) |
 | Whole top, worst setup slack at the slow corner, ideal clock | 0 ps or more | +43.6 ps (1,107,359 cells, 254,445 registers, 481 macros, 223,646 um²), no endpoint below zero | `make synth` |
 | Units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | all 20 units met, the least margin kl_layer_front +23.3, kl_ratematch +26.1, kl_layer_back +31.7 and kl_regs +35.8 ps, the rest +93.9 ps or more | `make synth-<unit>` (run by `make pnr`) |
-| Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | 20 units: every net routed, no DRC violation and delays on every port in all; 19 with no negative slack; kl_layer_mem −27.1 ps setup at WC and −25.0 ps hold at BC | `make pnr PNR_UNIT=<unit>`, `make pnr-report` |
+| Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | 20 units: every net routed, no DRC violation, delays on every port and no negative slack in all, with input delays against a virtual clock that has each unit's clock tree latency; the least margins +291.2 ps setup at WC (kl_layer_jobs) and +4.2 ps hold at BC (kl_dma), kl_layer_mem +382.7 and +27.9 ps; 17,311 hold buffers in all, against 401,647 with input delays against the ideal clock | `make pnr PNR_UNIT=<unit>`, `make pnr-report` |
 | Routed netlists against their RTL | equivalent | all 20 equivalent | `make pnr-equiv PNR_UNIT=<unit>`, `make pnr-report` |
 | Synthesized top in the simulator: one n192_r12 decode, and reset from X | decode equal to the model, every control output known after reset | both pass on the netlist of the release RTL (the decode in about 16 minutes, 11 control outputs known after reset) | `make gate-sim`, `make gate-reset` |
 | `.ci/run` on a clean clone | about an hour on 2 cores | exit 0 in 35 minutes on 8 cores shared with other runs, 131 minutes of CPU time, so about 66 minutes on 2 cores (estimated, not run on 2 cores) | `.ci/run` |
 
 ## Known issues
 
-- kl_layer_mem, laid out whole, misses setup at the slow corner by 27.1 ps
-  and hold at the fast corner by 25.0 ps, at six macro address and
-  write-data pins driven straight from its input ports, after two attempts
-  (syn/README.rst). The hold padding for the ports' 20 ps minimum input
-  delay, against about 470 ps of clock latency at its macros, uses up the
-  slow corner's setup margin. Every other unit meets every layout target. The
-  units are laid out alone, because the top has about 1.1 million cells.
 - The whole top's synthesis margin is small (+43.6 ps in the code table's
   commit check, +55.6 ps in the AXI4 manager) and has moved by over 100 ps between runs of nearly the same
   RTL, so a change anywhere can bring a miss back (syn/README.rst).
