@@ -2,6 +2,9 @@
 """Prove a mutant equivalent to the clean RTL from reset with eqy, by induction or PDR."""
 
 import argparse
+import csv
+import hashlib
+import io
 import json
 import re
 import shutil
@@ -9,13 +12,23 @@ import subprocess
 import sys
 from pathlib import Path
 
-from run import OUT, REPO, TABLE, find_line, prepare, read_table, row_file
+from run import HERE, OUT, REPO, TABLE, find_line, prepare, read_table, row_file, wait_cpu
 
 sys.path.insert(0, str(REPO / "tools"))
 import kl_sim  # noqa: E402
 
 SOURCES = ["rtl/klatovy_ldpc.f"]
 RAMS = ("kl_ram_sp", "kl_ram_1r1w")
+DIGESTS = HERE / "equiv_digests.csv"
+# eqy's own job count, and the CPU seconds of each row's last proof
+EQY_JOBS = 1
+LAST_CPU = {}
+DIGESTS_HEADER = (
+    "# Digest of what each equivalence proof of mutants.csv read: the RTL files of the compared\n"
+    "# module and everything below it, the packages they use, the row's change and the proof's\n"
+    "# settings in equiv.py. Written by equiv.py --record after a proof, and checked by run.py,\n"
+    "# which proves a row again when its digest no longer matches.\n"
+)
 
 # Every net inside the module is left unmatched, so eqy compares only the ports
 # and each output gets a partition with all the state behind it. The wrapper
@@ -70,7 +83,7 @@ timeout {timeout}
 # masked names an output that is compared only while its valid is high, in
 # both copies alike, because the consumer reads it only then.
 UNMATCHED = {
-    "M08": {"nets": ["walk_q", "walk_done", "state_q"], "order": ("pdr", "sat")},
+    "M08": {"nets": ["walk_q", "walk_done", "walk_weight", "state_q"], "order": ("pdr", "sat")},
     "M12": {
         "nets": ["syn_iter_q", "g_end*exhausted", "finish_status", "state_q"],
         "merge": ["land_pad", "row_base_pad", "row_weight_pad", "processed_pad", "table_q"],
@@ -148,6 +161,12 @@ opt_clean
 PORTS_SCRIPT = """\
 read_slang -D SYNTHESIS {files} --top {top}
 prep -top {top}
+write_json {out}
+"""
+
+HIERARCHY_SCRIPT = """\
+read_slang -D SYNTHESIS --keep-hierarchy {files} --top {top}
+hierarchy -top {top}
 write_json {out}
 """
 
@@ -288,18 +307,94 @@ def prove(row, out, snapshot, timeout, limit, top=None):
 
 def run_eqy(row, top, work, job, limit):
     log = work / "eqy.log"
-    try:
-        result = subprocess.run(["eqy", "-f", "-d", str(work / "eqy"), str(job)], capture_output=True,
-                                text=True, timeout=limit, env=tmp_env())
-        text = result.stdout + result.stderr
-        code = result.returncode
-    except subprocess.TimeoutExpired as err:
-        text = err.stdout.decode(errors="replace") if isinstance(err.stdout, bytes) else (err.stdout or "")
-        code = None
-    log.write_text(text)
-    proved = code == 0 and "Successfully proved designs equivalent" in text
-    verdict = "proved equivalent" if proved else ("timed out" if code is None else "not proved")
-    return proved, f"{row['id']}: {top}: {verdict} (log {log})"
+    with open(log, "w") as out:
+        proc = subprocess.Popen(["eqy", "-f", "-j", str(EQY_JOBS), "-d", str(work / "eqy"), str(job)],
+                                stdout=out, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, env=tmp_env())
+        code, cpu, expired = wait_cpu(proc, limit)
+    text = log.read_text(errors="replace")
+    proved = not expired and code == 0 and "Successfully proved designs equivalent" in text
+    verdict = "proved equivalent" if proved else ("timed out" if expired else "not proved")
+    LAST_CPU[row["id"]] = cpu
+    return proved, f"{row['id']}: {top}: {verdict} in {cpu:.0f} s of CPU (log {log})"
+
+
+def set_eqy_jobs(count):
+    global EQY_JOBS
+    EQY_JOBS = count
+
+
+def proof_files(row, rtl_root, work, top=None):
+    """The compared module and the RTL files its proof reads, as paths relative to the repository.
+
+    These are the files of the module and of every module below it, and the
+    packages that they name, followed through the packages' own imports.
+    """
+    source, index, _ = find_line(row, rtl_root)
+    if source is None:
+        raise RuntimeError(f"{row['id']}: the line is gone")
+    top = top or enclosing_module(source, index + 1)
+    files = rtl_files(rtl_root)
+    work.mkdir(parents=True, exist_ok=True)
+    out = work / "hierarchy.json"
+    script = work / "hierarchy.ys"
+    script.write_text(HIERARCHY_SCRIPT.format(files=joined(files), top=top, out=out))
+    result = subprocess.run(["yosys", "-q", "-s", str(script)], capture_output=True, text=True, env=tmp_env())
+    if result.returncode != 0:
+        raise RuntimeError(f"reading the hierarchy of {top} failed:\n{result.stdout}{result.stderr}")
+    used = set()
+    for module in json.loads(out.read_text())["modules"].values():
+        src = module.get("attributes", {}).get("src", "")
+        if src:
+            used.add(Path(src.split(":")[0]).resolve())
+    packages = {}
+    for path in files:
+        for name in re.findall(r"^\s*package\s+(\w+)\s*;", path.read_text(), re.M):
+            packages[name] = path.resolve()
+    pending = list(used)
+    while pending:
+        text = pending.pop().read_text()
+        for name in set(re.findall(r"\b(\w+)::", text)):
+            if name in packages and packages[name] not in used:
+                used.add(packages[name])
+                pending.append(packages[name])
+    root = rtl_root.resolve()
+    missing = [path for path in used if not path.is_relative_to(root)]
+    if missing:
+        raise RuntimeError(f"{row['id']}: the proof reads files outside the RTL: {missing}")
+    return top, sorted("rtl/" + str(path.relative_to(root)) for path in used)
+
+
+def proof_digest(row, rtl_root, work, top=None):
+    """SHA-256 over the files a row's proof reads, its change and its proof settings."""
+    top, files = proof_files(row, rtl_root, work, top)
+    digest = hashlib.sha256()
+    for name in files:
+        digest.update(name.encode() + b"\0")
+        digest.update((rtl_root / Path(name).relative_to("rtl")).read_bytes() + b"\0")
+    settings = {
+        "top": top, "old": row["old"].strip(), "new": row["new"].strip(),
+        "setup": UNMATCHED.get(row["id"]),
+        "scripts": [EQY_TEMPLATE, MATCHED_TEMPLATE, STRATEGIES, UNDEFINED, MATCHED_SCRIPT, READ_SCRIPT],
+    }
+    digest.update(json.dumps(settings, sort_keys=True).encode())
+    return digest.hexdigest(), files
+
+
+def read_digests(path=DIGESTS):
+    if not path.is_file():
+        return {}
+    body = "".join(line for line in path.read_text().splitlines(True) if not line.startswith("#"))
+    return {row["id"]: row for row in csv.DictReader(io.StringIO(body))}
+
+
+def record_digest(ident, digest, files, path=DIGESTS):
+    digests = read_digests(path)
+    digests[ident] = {"id": ident, "digest": digest, "files": " ".join(files)}
+    out = io.StringIO()
+    writer = csv.DictWriter(out, fieldnames=["id", "digest", "files"], lineterminator="\n")
+    writer.writeheader()
+    writer.writerows(digests[key] for key in sorted(digests))
+    path.write_text(DIGESTS_HEADER + out.getvalue())
 
 
 def tmp_env():
@@ -330,7 +425,11 @@ def main():
     parser.add_argument("--top", help="module to compare (default: the one that holds the line)")
     parser.add_argument("--timeout", type=int, default=600, help="time limit of one partition in seconds")
     parser.add_argument("--limit", type=int, default=5400, help="time limit of the whole run in seconds")
+    parser.add_argument("--jobs", "-j", type=int, default=EQY_JOBS, help="partitions that eqy proves at once")
+    parser.add_argument("--record", action="store_true",
+                        help="write the digest of each proved row into " + DIGESTS.name)
     args = parser.parse_args()
+    set_eqy_jobs(args.jobs)
     out = args.out.resolve()
     rows = {row["id"]: row for row in read_table(args.table)[2]}
     failed = 0
@@ -348,9 +447,13 @@ def main():
             print(f"{ident}: {row_file(rows[ident])} is gone")
             failed += 1
             continue
+        digest, files = proof_digest(rows[ident], snapshot, out / ident / "digest", args.top)
         proved, message = prove(rows[ident], out, snapshot, args.timeout, args.limit, args.top)
         print(message, flush=True)
         failed += not proved
+        if proved and args.record:
+            record_digest(ident, digest, files)
+            print(f"{ident}: digest {digest[:16]} recorded over {len(files)} files", flush=True)
     return 1 if failed else 0
 
 

@@ -11,6 +11,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ET
 from pathlib import Path
@@ -20,6 +21,9 @@ REPO = HERE.parents[1]
 TABLE = HERE / "mutants.csv"
 OUT = REPO / "build" / "mutants"
 MAX_WAIVED = 2
+# time limits of an equivalence proof run again, per partition and in all
+EQUIV_TIMEOUT = 600
+EQUIV_LIMIT = 5400
 ALLOWED_SURVIVORS = ("equivalent", "waived")
 
 
@@ -146,7 +150,7 @@ def stop_tree(pid):
 
 
 def run_test(test, rtl_copy, work, timeout_s, testcase=""):
-    """Run one pytest node against rtl_copy and return (outcome, detail)."""
+    """Run one pytest node against rtl_copy and return (outcome, detail, seconds, CPU seconds)."""
     report = work / "runs.json"
     junit = work / "junit.xml"
     env = dict(os.environ)
@@ -167,15 +171,34 @@ def run_test(test, rtl_copy, work, timeout_s, testcase=""):
     with open(work / "pytest.log", "w") as log:
         proc = subprocess.Popen(cmd, cwd=REPO, env=env, stdout=log, stderr=subprocess.STDOUT,
                                 stdin=subprocess.DEVNULL)
-        try:
-            code = proc.wait(timeout=timeout_s)
-        except subprocess.TimeoutExpired:
-            stop_tree(proc.pid)
-            proc.wait()
-            return "time-out", f"no verdict after {timeout_s} s", time.monotonic() - started
+        code, cpu, expired = wait_cpu(proc, timeout_s)
     seconds = time.monotonic() - started
+    if expired:
+        return "time-out", f"no verdict after {timeout_s} s", seconds, cpu
     records = json.loads(report.read_text()) if report.is_file() else []
-    return (*judge(code, records, junit_failures(junit)), seconds)
+    return (*judge(code, records, junit_failures(junit)), seconds, cpu)
+
+
+def wait_cpu(proc, timeout_s):
+    """Wait for proc and return its exit code, the CPU seconds of its process tree and whether it timed out.
+
+    The rusage of wait4 counts the process and every descendant it waited for,
+    which includes the simulator.
+    """
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        stop_tree(proc.pid)
+
+    timer = threading.Timer(timeout_s, expire)
+    timer.start()
+    try:
+        _, status, usage = os.wait4(proc.pid, 0)
+    finally:
+        timer.cancel()
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    return proc.returncode, usage.ru_utime + usage.ru_stime, expired.is_set()
 
 
 def judge(code, records, failures):
@@ -220,22 +243,54 @@ def run_row(row, rtl_source, out, timeout_s):
     work = out / row["id"]
     rtl_copy, target, note = prepare(row, work, rtl_source)
     if target is None:
-        return row["id"], "line gone", note, 0.0
-    outcome, detail, seconds = run_test(row["test"], rtl_copy, work, timeout_s, row.get("testcase", ""))
+        return row["id"], "line gone", note, 0.0, 0.0
+    outcome, detail, seconds, cpu = run_test(row["test"], rtl_copy, work, timeout_s, row.get("testcase", ""))
     records = json.loads((work / "runs.json").read_text()) if (work / "runs.json").is_file() else []
     if records and not any(str(target) in record["files"] for record in records):
-        return row["id"], "error", f"the test never compiled {target.relative_to(work)}", seconds
+        return row["id"], "error", f"the test never compiled {target.relative_to(work)}", seconds, cpu
     detail = f"{note}; {detail}" if note else detail
-    return row["id"], verdict(outcome), detail, seconds
+    return row["id"], verdict(outcome), detail, seconds, cpu
 
 
-def check_proved(row, rtl_source, out):
-    """A row proved equivalent or waived is not simulated, but its line must still be there."""
+RECORD_LOCK = threading.Lock()
+
+
+def check_proved(row, rtl_source, out, digests, record=False):
+    """A row proved equivalent or waived is not simulated, but its line must still be there.
+
+    An equivalent row keeps its result while the digest of the files its proof
+    read matches the recorded one. Otherwise the proof runs again and must hold.
+    """
+    import equiv
+
     work = out / row["id"]
     _, target, note = prepare(row, work, rtl_source)
     if target is None:
-        return row["id"], "line gone", note, 0.0
-    return row["id"], row["status"], f"not simulated, {note or 'line in place'}", 0.0
+        return row["id"], "line gone", note, 0.0, 0.0
+    place = note or "line in place"
+    if row["status"] != "equivalent":
+        return row["id"], row["status"], f"not simulated, {place}", 0.0, 0.0
+    try:
+        digest, files = equiv.proof_digest(row, rtl_source, work / "digest")
+    except RuntimeError as err:
+        return row["id"], "error", f"no proof digest: {err}", 0.0, 0.0
+    recorded = digests.get(row["id"])
+    if recorded is None:
+        return row["id"], "no digest", "no proof digest is recorded (equiv.py --record)", 0.0, 0.0
+    if recorded["digest"] == digest:
+        return row["id"], "equivalent", f"not simulated, {place}, proof digest matches", 0.0, 0.0
+    started = time.monotonic()
+    proved, message = equiv.prove(row, out, rtl_source, EQUIV_TIMEOUT, EQUIV_LIMIT)
+    seconds = time.monotonic() - started
+    cpu = equiv.LAST_CPU.get(row["id"], 0.0)
+    if not proved:
+        return row["id"], "not proved", f"its files changed and the proof failed: {message}", seconds, cpu
+    if record:
+        with RECORD_LOCK:
+            equiv.record_digest(row["id"], digest, files)
+        return row["id"], "equivalent", f"its files changed, proved again and recorded: {message}", seconds, cpu
+    return row["id"], "equivalent", f"its files changed and it was proved again, digest not recorded: {message}", \
+        seconds, cpu
 
 
 def test_key(row):
@@ -247,8 +302,8 @@ def run_baseline(key, rtl_source, out, timeout_s):
     name = test.replace("/", "_").replace("::", "__") + (f"__{testcase}" if testcase else "")
     work = out / "baseline" / name
     rtl_copy, _, _ = prepare(None, work, rtl_source)
-    outcome, detail, seconds = run_test(test, rtl_copy, work, timeout_s, testcase)
-    return key, outcome, detail, seconds
+    outcome, detail, seconds, cpu = run_test(test, rtl_copy, work, timeout_s, testcase)
+    return key, outcome, detail, seconds, cpu
 
 
 def describe(key):
@@ -271,8 +326,8 @@ def baseline_only(keys, args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = [pool.submit(run_baseline, key, snapshot, args.out, args.timeout) for key in keys]
         for job in concurrent.futures.as_completed(jobs):
-            key, outcome, detail, seconds = job.result()
-            print(f"baseline {describe(key)}: {outcome} ({seconds:.0f} s) {detail}", flush=True)
+            key, outcome, detail, seconds, cpu = job.result()
+            print(f"baseline {describe(key)}: {outcome} ({seconds:.0f} s, CPU {cpu:.0f} s) {detail}", flush=True)
             failed += outcome != "passed"
     return 1 if failed else 0
 
@@ -324,13 +379,14 @@ def main():
     proved = [row for row in selected if row["status"] in ALLOWED_SURVIVORS]
     simulated = [row for row in selected if row["status"] not in ALLOWED_SURVIVORS]
     results = {}
-    for row in proved:
-        ident, status, detail, seconds = check_proved(row, snapshot, args.out)
-        results[ident] = (status, detail, seconds)
-        print(f"{ident}: {status} ({detail})", flush=True)
+    baseline_cpu = 0.0
+    import equiv
 
+    digests = equiv.read_digests()
     keys = sorted({test_key(row) for row in simulated})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        # proofs that must run again take longest, so they go first
+        checks = [pool.submit(check_proved, row, snapshot, args.out, digests, args.record) for row in proved]
         # the rows of a test start as soon as that test has passed on the clean RTL
         if args.no_baseline:
             jobs = [pool.submit(run_row, row, snapshot, args.out, args.timeout) for row in simulated]
@@ -338,27 +394,28 @@ def main():
             jobs = []
             baselines = [pool.submit(run_baseline, key, snapshot, args.out, args.timeout) for key in keys]
             for job in concurrent.futures.as_completed(baselines):
-                key, outcome, detail, seconds = job.result()
-                print(f"baseline {describe(key)}: {outcome} ({seconds:.0f} s) {detail}", flush=True)
+                key, outcome, detail, seconds, cpu = job.result()
+                baseline_cpu += cpu
+                print(f"baseline {describe(key)}: {outcome} ({seconds:.0f} s, CPU {cpu:.0f} s) {detail}", flush=True)
                 rows_of_test = [row for row in simulated if test_key(row) == key]
                 if outcome == "passed":
                     jobs += [pool.submit(run_row, row, snapshot, args.out, args.timeout) for row in rows_of_test]
                     continue
                 for row in rows_of_test:
                     results[row["id"]] = ("not run", f"the test does not pass on the clean RTL ({outcome}: {detail})",
-                                          0.0)
-        for job in concurrent.futures.as_completed(jobs):
-            ident, status, detail, seconds = job.result()
-            results[ident] = (status, detail, seconds)
-            print(f"{ident}: {status} ({seconds:.0f} s) {detail}", flush=True)
+                                          0.0, 0.0)
+        for job in concurrent.futures.as_completed(checks + jobs):
+            ident, status, detail, seconds, cpu = job.result()
+            results[ident] = (status, detail, seconds, cpu)
+            print(f"{ident}: {status} ({seconds:.0f} s, CPU {cpu:.0f} s) {detail}", flush=True)
 
     report = io.StringIO()
     writer = csv.writer(report, lineterminator="\n")
-    writer.writerow(["id", "unit", "class", "test", "testcase", "status", "seconds", "detail"])
+    writer.writerow(["id", "unit", "class", "test", "testcase", "status", "seconds", "cpu_seconds", "detail"])
     for row in selected:
-        status, detail, seconds = results[row["id"]]
+        status, detail, seconds, cpu = results[row["id"]]
         writer.writerow([row["id"], row["unit"], row["class"], row["test"], row.get("testcase", ""), status,
-                         f"{seconds:.0f}", detail])
+                         f"{seconds:.0f}", f"{cpu:.0f}", detail])
         if args.record and status in ("killed", "survived") and row["status"] not in ALLOWED_SURVIVORS:
             row["status"] = status
         if status in ("killed",) + ALLOWED_SURVIVORS:
@@ -368,8 +425,10 @@ def main():
     if args.record:
         write_table(args.table, header, columns, rows)
 
+    rows_cpu = sum(cpu for _, _, _, cpu in results.values())
+    print(f"mutants: CPU {(baseline_cpu + rows_cpu) / 60:.1f} min, {baseline_cpu / 60:.1f} of it on the clean RTL")
     counts = {"killed": 0, "equivalent": 0, "waived": 0, "survived": 0}
-    for status, _, _ in results.values():
+    for status, _, _, _ in results.values():
         counts[status] = counts.get(status, 0) + 1
     if not counts["waived"]:
         del counts["waived"]
