@@ -114,6 +114,9 @@ def pytest_configure(config):
         # a row may name the cocotb tests that kill it, so that only those run
         if os.environ.get("KL_MUTANT_TESTCASE"):
             call["testcase"] = os.environ["KL_MUTANT_TESTCASE"].split()
+        # the watchdog module goes first, so that it sees every test as it is registered
+        if os.environ.get("KL_MUTANT_WATCHDOG"):
+            call["test_module"] = "mutant_watchdog," + call["test_module"]
         build_dir = _build_dir(Path(call["build_dir"]), build_root)
         file_list, files, incdirs, defines = _file_list(call["sources"], rtl_copy, build_dir / "sources.f")
         merged = dict(defines)

@@ -21,6 +21,9 @@ REPO = HERE.parents[1]
 TABLE = HERE / "mutants.csv"
 OUT = REPO / "build" / "mutants"
 MAX_WAIVED = 2
+# A mutant's tests get a watchdog of twice their simulated time on the clean RTL, plus 20 us
+WATCHDOG_FACTOR = 2
+WATCHDOG_EXTRA_NS = 20_000
 # time limits of an equivalence proof run again, per partition and in all
 EQUIV_TIMEOUT = 600
 EQUIV_LIMIT = 5400
@@ -149,7 +152,7 @@ def stop_tree(pid):
             pass
 
 
-def run_test(test, rtl_copy, work, timeout_s, testcase=""):
+def run_test(test, rtl_copy, work, timeout_s, testcase="", watchdog=None):
     """Run one pytest node against rtl_copy and return (outcome, detail, seconds, CPU seconds)."""
     report = work / "runs.json"
     junit = work / "junit.xml"
@@ -165,6 +168,9 @@ def run_test(test, rtl_copy, work, timeout_s, testcase=""):
     env.pop("KL_MUTANT_TESTCASE", None)
     if testcase:
         env["KL_MUTANT_TESTCASE"] = testcase
+    env.pop("KL_MUTANT_WATCHDOG", None)
+    if watchdog:
+        env["KL_MUTANT_WATCHDOG"] = json.dumps(watchdog)
     cmd = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "mutant_remap", "-m", "not slow",
            "-o", f"cache_dir={work / '.pytest_cache'}", f"--junitxml={junit}", test]
     started = time.monotonic()
@@ -239,17 +245,46 @@ def verdict(outcome):
     return {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
 
 
-def run_row(row, rtl_source, out, timeout_s):
+def run_row(row, rtl_source, out, timeout_s, watchdog=None):
     work = out / row["id"]
     rtl_copy, target, note = prepare(row, work, rtl_source)
     if target is None:
         return row["id"], "line gone", note, 0.0, 0.0
-    outcome, detail, seconds, cpu = run_test(row["test"], rtl_copy, work, timeout_s, row.get("testcase", ""))
+    outcome, detail, seconds, cpu = run_test(row["test"], rtl_copy, work, timeout_s, row.get("testcase", ""),
+                                             watchdog)
     records = json.loads((work / "runs.json").read_text()) if (work / "runs.json").is_file() else []
     if records and not any(str(target) in record["files"] for record in records):
         return row["id"], "error", f"the test never compiled {target.relative_to(work)}", seconds, cpu
     detail = f"{note}; {detail}" if note else detail
+    if outcome == "failed" and watchdog and watchdog_fired(records):
+        detail = f"the watchdog fired ({detail})"
     return row["id"], verdict(outcome), detail, seconds, cpu
+
+
+def sim_times(work):
+    """Simulated time in ns of each cocotb test that passed in the run whose records are in work."""
+    records = json.loads((work / "runs.json").read_text()) if (work / "runs.json").is_file() else []
+    times = {}
+    for record in records:
+        for results in Path(record["build_dir"]).glob("*/results.xml"):
+            for case in ET.parse(results).getroot().iter("testcase"):
+                if case.find("failure") is not None or case.find("error") is not None:
+                    continue
+                properties = {item.get("name"): item.get("value") for item in case.iter("property")}
+                if properties.get("sim_time_unit") != "ns" or "sim_time_stop" not in properties:
+                    continue
+                spent = float(properties["sim_time_stop"]) - float(properties.get("sim_time_start", 0))
+                times[case.get("name")] = max(times.get(case.get("name"), 0.0), spent)
+    return times
+
+
+def watchdog_limits(times):
+    return {name: int(WATCHDOG_FACTOR * spent + WATCHDOG_EXTRA_NS) for name, spent in times.items()}
+
+
+def watchdog_fired(records):
+    return any("SimTimeoutError" in record.get("message", "") or "timed out" in record.get("message", "").lower()
+               for record in records)
 
 
 RECORD_LOCK = threading.Lock()
@@ -303,7 +338,7 @@ def run_baseline(key, rtl_source, out, timeout_s):
     work = out / "baseline" / name
     rtl_copy, _, _ = prepare(None, work, rtl_source)
     outcome, detail, seconds, cpu = run_test(test, rtl_copy, work, timeout_s, testcase)
-    return key, outcome, detail, seconds, cpu
+    return key, outcome, detail, seconds, cpu, sim_times(work)
 
 
 def describe(key):
@@ -326,7 +361,7 @@ def baseline_only(keys, args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = [pool.submit(run_baseline, key, snapshot, args.out, args.timeout) for key in keys]
         for job in concurrent.futures.as_completed(jobs):
-            key, outcome, detail, seconds, cpu = job.result()
+            key, outcome, detail, seconds, cpu, _ = job.result()
             print(f"baseline {describe(key)}: {outcome} ({seconds:.0f} s, CPU {cpu:.0f} s) {detail}", flush=True)
             failed += outcome != "passed"
     return 1 if failed else 0
@@ -343,6 +378,8 @@ def main():
     parser.add_argument("--out", type=Path, default=OUT)
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one test in seconds")
     parser.add_argument("--no-baseline", action="store_true", help="skip the run of each test on the clean RTL")
+    parser.add_argument("--no-watchdog", action="store_true",
+                        help="keep the tests' own time-outs instead of sizing them from the clean run")
     parser.add_argument("--baseline-only", nargs="*", metavar="TEST",
                         help="only run the tests on the clean RTL (those of the selected rows, or these)")
     parser.add_argument("--record", action="store_true",
@@ -394,12 +431,14 @@ def main():
             jobs = []
             baselines = [pool.submit(run_baseline, key, snapshot, args.out, args.timeout) for key in keys]
             for job in concurrent.futures.as_completed(baselines):
-                key, outcome, detail, seconds, cpu = job.result()
+                key, outcome, detail, seconds, cpu, times = job.result()
                 baseline_cpu += cpu
                 print(f"baseline {describe(key)}: {outcome} ({seconds:.0f} s, CPU {cpu:.0f} s) {detail}", flush=True)
                 rows_of_test = [row for row in simulated if test_key(row) == key]
                 if outcome == "passed":
-                    jobs += [pool.submit(run_row, row, snapshot, args.out, args.timeout) for row in rows_of_test]
+                    watchdog = None if args.no_watchdog else watchdog_limits(times)
+                    jobs += [pool.submit(run_row, row, snapshot, args.out, args.timeout, watchdog)
+                             for row in rows_of_test]
                     continue
                 for row in rows_of_test:
                     results[row["id"]] = ("not run", f"the test does not pass on the clean RTL ({outcome}: {detail})",
