@@ -188,7 +188,16 @@ module tb_kl_jobq
       .cpl_written        (cpl_written),
       .cpl_write_err      (cpl_write_err),
       .desc_err           (desc_err),
-      .idle               (idle)
+      .idle               (idle),
+      .hist_ctrl          (),
+      .hist_clear_valid   (),
+      .hist_clear_mask    (),
+      .hist_rd_req        (),
+      .hist_rd_req_valid  (),
+      .hist_rd_req_ready  (1'b1),
+      .hist_rd_rsp        ('0),
+      .hist_rd_rsp_valid  (1'b0),
+      .hist_busy          (1'b0)
   );
 
   kl_jobq #(
