@@ -1,5 +1,7 @@
 # Shared pytest set-up: import paths and markers
 import inspect
+import os
+import resource
 import sys
 from pathlib import Path
 
@@ -41,3 +43,20 @@ def pytest_collection_modifyitems(config, items):
         if not reason:
             raise pytest.UsageError(f"{item.nodeid}: known_issue needs a reason")
         item.add_marker(pytest.mark.xfail(reason=f"known issue: {reason}", strict=False))
+
+
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_protocol(item, nextitem):
+    # CPU seconds of each test, the worker and its simulators together, one line a test
+    target = os.environ.get("KL_TEST_CPU_FILE")
+    if not target:
+        yield
+        return
+    before = [resource.getrusage(who) for who in (resource.RUSAGE_SELF, resource.RUSAGE_CHILDREN)]
+    yield
+    after = [resource.getrusage(who) for who in (resource.RUSAGE_SELF, resource.RUSAGE_CHILDREN)]
+    seconds = sum(end.ru_utime + end.ru_stime - start.ru_utime - start.ru_stime
+                  for start, end in zip(before, after))
+    simulator = os.environ.get("KL_SIM") or "default"
+    with open(target, "a") as out:
+        out.write(f"{item.nodeid}\t{simulator}\t{seconds:.1f}\n")
