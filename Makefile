@@ -30,10 +30,18 @@ lint:
 	$(SLANG_LINT) -DKL_ASAP7_MACROS -f $(TOP_FILES) -f $(MACRO_MODELS)
 	@echo "lint: clean"
 
-# Testbenches run in parallel, one per core
+# Testbenches run in parallel, one per core, and write below BUILD
 PYTEST_JOBS ?= auto
+test test-slow coverage: export KL_BUILD_DIR := $(abspath $(BUILD))
+test test-slow coverage: export KL_BUILD := $(abspath $(BUILD))
+
+# make ci runs each test once, in the target that dv/ci_targets.txt gives it
+CI_SPLIT ?=
+ci: CI_SPLIT := 1
+CI_TARGET = $(if $(CI_SPLIT),--ci-target=$@)
+
 test:
-	$(PYTEST) -n $(PYTEST_JOBS) -m "not slow and not verilator" $(TESTS)
+	$(PYTEST) -n $(PYTEST_JOBS) -m "not slow and not verilator" $(CI_TARGET) $(TESTS)
 
 # The long tests: the 200-frame acceptance run, the throughput run and the rest of the top level
 test-slow:
@@ -45,8 +53,9 @@ elab:
 
 ci: lint test elab coverage formal mutants
 
-# Line and branch coverage: the suite again on Verilator, merged into one report
-# of the RTL, then the top-level cover points
+# Line and branch coverage: the suite again on Verilator (under make ci only the tests
+# that dv/ci_targets.txt gives it), merged into one report of the RTL, then the top-level
+# cover points of both targets' runs
 COVERAGE_MIN := 90
 COVERAGE_DIR := $(BUILD)/coverage
 coverage:
@@ -54,7 +63,7 @@ coverage:
 	rm -rf $(COVERAGE_DIR)
 	mkdir -p $(COVERAGE_DIR)
 	touch $(COVERAGE_DIR)/start
-	KL_SIM=verilator $(PYTEST) -n $(PYTEST_JOBS) -m "not slow and not verilator" $(TESTS)
+	KL_SIM=verilator $(PYTEST) -n $(PYTEST_JOBS) -m "not slow and not verilator" $(CI_TARGET) $(TESTS)
 	files=$$(find $(BUILD) -name coverage.dat -newer $(COVERAGE_DIR)/start); \
 	if [ -z "$$files" ]; then echo "coverage: no coverage data was written"; exit 1; fi; \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$files

@@ -13,6 +13,45 @@ for folder in (REPO / "tools", REPO / "dv" / "model", REPO / "dv"):
         sys.path.insert(0, str(folder))
 
 
+CI_TARGETS = REPO / "dv" / "ci_targets.txt"
+
+
+def pytest_addoption(parser):
+    parser.addoption(
+        "--ci-target", choices=("test", "coverage"),
+        help="keep the tests that dv/ci_targets.txt gives to this make target, and the unlisted ones",
+    )
+
+
+def read_ci_targets(path=CI_TARGETS):
+    targets = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        fields = line.split("#", 1)[0].split()
+        if not fields:
+            continue
+        if len(fields) != 2 or fields[1] not in ("test", "coverage"):
+            raise pytest.UsageError(f"{path.name}:{number}: expected a test or folder, then test or coverage")
+        name, target = fields
+        where = REPO / name.split("::", 1)[0]
+        if not where.exists():
+            raise pytest.UsageError(f"{path.name}:{number}: {name} does not exist")
+        if where.is_dir() and not name.endswith("/"):
+            name += "/"
+        targets[name] = target
+    return targets
+
+
+def ci_target_of(nodeid, targets):
+    # the longest listed name decides, so a test line overrides its file and a file its folder
+    def listed(name):
+        if name.endswith("/"):
+            return nodeid.startswith(name)
+        return nodeid == name or nodeid.startswith(name + "::") or nodeid.startswith(name + "[")
+
+    names = [name for name in targets if listed(name)]
+    return targets[max(names, key=len)] if names else None
+
+
 def pytest_configure(config):
     config.addinivalue_line(
         "markers", "known_issue(reason): a known failure, reported as xfail without failing the run"
@@ -33,6 +72,16 @@ def pytest_pycollect_makeitem(collector, name, obj):
 
 
 def pytest_collection_modifyitems(config, items):
+    target = config.getoption("--ci-target")
+    if target:
+        targets = read_ci_targets()
+        kept, moved = [], []
+        for item in items:
+            listed = ci_target_of(item.nodeid, targets)
+            (moved if listed and listed != target else kept).append(item)
+        if moved:
+            config.hook.pytest_deselected(items=moved)
+            items[:] = kept
     for item in items:
         if item.name.endswith("_verilator"):
             item.add_marker(pytest.mark.verilator)

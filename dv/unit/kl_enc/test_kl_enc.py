@@ -21,7 +21,7 @@ DATA_BYTES = 16
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-BUILD = REPO / "build" / "dv" / "kl_enc"
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_enc"
 SOURCES = ["rtl/kl_enc.f"]
 
 GF64 = galois.GF(2**6, irreducible_poly="x^6 + x + 1")

@@ -21,7 +21,7 @@ CTL_BITS = 17
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-BUILD = REPO / "build" / "dv" / "kl_intrinsic"
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_intrinsic"
 SOURCES = ["rtl/kl_intrinsic.f"]
 
 

@@ -22,7 +22,7 @@ FOUND_BITS = 5
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-BUILD = REPO / "build" / "dv" / "kl_perm"
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_perm"
 SOURCES = ["rtl/kl_perm.f"]
 
 GF64 = galois.GF(2**6, irreducible_poly="x^6 + x + 1")

@@ -15,7 +15,7 @@ CYCLES = 3000
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-BUILD = REPO / "build" / "dv" / "kl_ram_1r1w"
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_ram_1r1w"
 SOURCES = ["rtl/kl_pkg.sv", "rtl/kl_ram_pkg.sv", "rtl/kl_ram_1r1w.sv"]
 MACRO_SOURCES = ["rtl/kl_pkg.sv", "rtl/kl_ram_pkg.sv", "rtl/ram_models.f", "rtl/kl_ram_1r1w.sv"]
 

@@ -15,7 +15,7 @@ CYCLES = 3000
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-BUILD = REPO / "build" / "dv" / "kl_ram_sp"
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_ram_sp"
 SOURCES = ["rtl/kl_pkg.sv", "rtl/kl_ram_pkg.sv", "rtl/kl_ram_sp.sv"]
 MACRO_SOURCES = ["rtl/kl_pkg.sv", "rtl/kl_ram_pkg.sv", "rtl/ram_models.f", "rtl/kl_ram_sp.sv"]
 

@@ -1,4 +1,5 @@
 # Testbench of kl_sync_reset
+import os
 from pathlib import Path
 
 import cocotb
@@ -12,7 +13,7 @@ CLK_NS = 10
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-BUILD = REPO / "build" / "dv" / "kl_sync_reset"
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_sync_reset"
 
 
 @cocotb.test(timeout_time=100 * CLK_NS, timeout_unit="ns")

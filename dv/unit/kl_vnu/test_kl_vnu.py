@@ -24,7 +24,7 @@ MSG_BITS = N_M * PAIR_BITS + 5
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-BUILD = REPO / "build" / "dv" / "kl_vnu"
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_vnu"
 SOURCES = ["rtl/kl_vnu.f"]
 
 
