@@ -60,7 +60,7 @@ def pytest_configure(config):
     config.addinivalue_line("markers", "unit: unit-level testbench")
     config.addinivalue_line("markers", "top: top-level testbench")
     config.addinivalue_line(
-        "markers", "verilator: the Verilator run of a testbench, part of make coverage rather than make test"
+        "markers", "verilator: a unit testbench forced onto Verilator, left out of every make target"
     )
 
 
