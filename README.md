@@ -81,14 +81,27 @@ make ci
 
 which runs `make lint`, `make test`, `make elab`, `make coverage`,
 `make formal` and `make mutants`. `.ci/run` installs what they need and calls
-it. Job counts follow `nproc`.
+it. Job counts follow `nproc` (`PYTEST_JOBS`, `FORMAL_PARALLEL` and
+`MUTANTS_PARALLEL` set them), and `BUILD` names the build folder.
+
+Under `make ci` each test runs once. `dv/ci_targets.txt` gives each test, file
+or folder to `make test` (the simulator) or to `make coverage` (Verilator), and
+a test that is not listed runs in both. The unit testbenches, the model tests
+and the top level with macro models go to `make test`, because a Verilator
+model of a unit costs more to build than the unit's whole run on the simulator.
+The top level with flops goes to `make coverage`, where one Verilator model
+serves every test, along with the few unit runs that the line and branch report
+needs beside it. A developer's `make test` and `make coverage` still run every
+test, and `CI_SPLIT=1` gives them the split of `make ci`. Note that a test that
+moves to `make test` leaves the coverage report, so a change to the list is
+checked with `make coverage CI_SPLIT=1`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build, with flops and with macro models |
-| `make test` | model tests, every unit testbench and the shorter top-level tests on the simulator, from a random start state with assertions on |
+| `make test` | model tests, every unit testbench and the shorter top-level tests on the simulator (under `make ci` only those that `dv/ci_targets.txt` gives it), from a random start state with assertions on |
 | `make elab` | elaboration of the whole design with no latch, loop, undriven or multiply driven net |
-| `make coverage` | the same tests on Verilator, one merged line and branch report of `rtl/` that fails below 90 %, then the top-level cover points, which fail if one is not hit |
+| `make coverage` | the same tests on Verilator (under `make ci` only those of `dv/ci_targets.txt`), one merged line and branch report of `rtl/` that fails below 90 %, then the top-level cover points from the runs of both targets, which fail if one is not hit |
 | `make formal` | every proof in `formal/` (`formal/README.rst`) |
 | `make mutants` | all 30 rows of `dv/mutants/mutants.csv` |
 | `make test-slow` | the 200-frame acceptance run, the throughput run and the longer top-level tests |
@@ -96,6 +109,20 @@ it. Job counts follow `nproc`.
 | `make pnr PNR_UNIT=<unit>`, `make pnr-equiv`, `make pnr-report` | layout of one unit, equivalence of its routed netlist, and the table of every laid-out unit (`syn/README.rst`) |
 | `make gate-sim`, `make gate-reset` | the synthesized top in the simulator: one decode, and reset from X |
 | `make accuracy` | the accuracy and HARQ studies on the model |
+
+The CPU time of each target under `make ci` (`CI_SPLIT=1`), user and system
+time of the whole process tree, was measured on this machine with 3 parallel
+jobs (`PYTEST_JOBS=3`, `FORMAL_PARALLEL=3`) and a fresh build folder, while
+other work loaded the machine. `make mutants` was not measured with them.
+
+| Make target | CPU time | What it ran |
+|---|---|---|
+| `make lint` | 1.0 min | four lint runs |
+| `make test` | 14.1 min | 214 tests on the simulator |
+| `make elab` | under 0.1 min | one elaboration |
+| `make coverage` | 22.3 min | 41 tests on Verilator, including the build of their 5 models (the top level's takes about 5 min) |
+| `make formal` | 13.7 min | 23 proofs |
+| `.ci/run` package install | 0.2 min | pip, with an empty cache |
 
 The tools that run each step and their versions are listed in
 `tools/README.rst`.
@@ -124,7 +151,7 @@ figures.
 | Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | 20 units: every net routed, no DRC violation, delays on every port and no negative slack in all, with input delays against a virtual clock that has each unit's clock tree latency; the least margins +291.2 ps setup at WC (kl_layer_jobs) and +4.2 ps hold at BC (kl_dma), kl_layer_mem +382.7 and +27.9 ps; 17,311 hold buffers in all, against 401,647 with input delays against the ideal clock | `make pnr PNR_UNIT=<unit>`, `make pnr-report` |
 | Routed netlists against their RTL | equivalent | all 20 equivalent | `make pnr-equiv PNR_UNIT=<unit>`, `make pnr-report` |
 | Synthesized top in the simulator: one n192_r12 decode, and reset from X | decode equal to the model, every control output known after reset | both pass on the netlist of the release RTL (the decode in about 16 minutes, 11 control outputs known after reset) | `make gate-sim`, `make gate-reset` |
-| `.ci/run` on a clean clone | about an hour on 2 cores | exit 0 in 35 minutes on 8 cores shared with other runs, 131 minutes of CPU time, so about 66 minutes on 2 cores (estimated, not run on 2 cores) | `.ci/run` |
+| `.ci/run` on a clean clone | about an hour on 2 cores | not run since each test runs once under `make ci`. Lint, test, elab and coverage took 37.4 CPU minutes and formal 13.7 (Building and testing), where test alone took 36.5 and coverage about 100 before. The last whole run before that change took 215 CPU minutes in 55 minutes on 8 cores | `make lint`, `make test`, `make elab`, `make coverage`, `make formal` with `CI_SPLIT=1` |
 
 ## Known issues
 
