@@ -171,7 +171,7 @@ def test_iteration_limit_from_def_iter():
 
 def test_register_reset_values_and_masks():
     regs = Registers()
-    assert regs.read(job.ID) == 0x4B4C0100
+    assert regs.read(job.ID) == 0x4B4C0101
     assert regs.read(job.STATUS) == 1
     assert regs.read(job.DEF_ITER) == 10 and regs.read(job.CNP_OFFSET) == 3
     assert regs.read(job.IRQ_COALESCE) == 1 and regs.read(job.CPL_SIZE) == 1
