@@ -21,6 +21,7 @@ module kl_hist_lemmas
   localparam int unsigned QueueBits = 2;
   localparam int unsigned FillBits = 3;
   localparam int unsigned TallyBits = CountBits + 2;
+  localparam int unsigned StepBits = 3;
 `ifdef FORMAL
   localparam int unsigned Watches = 1;
 `else
@@ -36,13 +37,27 @@ module kl_hist_lemmas
     return high ? word[WordWidth-1:CountBits] : word[CountBits-1:0];
   endfunction
 
+  function automatic count_t saturated(input count_t value, input logic [StepBits-1:0] step);
+    logic [CountBits+StepBits-1:0] total;
+    total = (CountBits + StepBits)'(value) + (CountBits + StepBits)'(step);
+    return total > (CountBits + StepBits)'(count_t'('1)) ? '1 : count_t'(total);
+  endfunction
+
   // state of the unit and of its property module
   logic [Codes-1:0][Pairs-1:0] zero;
+  logic fetch_writes;
+  logic fetch_read;
+  word_t fetch_word;
+  logic fetch_reserved;
+  logic [1:0] fetch_clear;
+  logic [1:0][StepBits-1:0] fetch_step;
+  logic [3:0] fetch_source;
   logic data_writes;
+  logic data_read;
   word_t data_word;
   logic data_reserved;
   logic [WordWidth-1:0] new_word;
-  count_t new_count;
+  logic [1:0][CountBits-1:0] sum;
   logic write_valid;
   word_t write_word;
   logic [WordWidth-1:0] write_data;
@@ -54,18 +69,25 @@ module kl_hist_lemmas
   logic [QueueBits-1:0] tail;
   logic [FillBits-1:0] fill;
   logic event_ready;
-  logic read_in_data;
   logic rsp_valid;
   count_t rsp_count;
   logic read_open;
-  logic [1:0] read_age;
+  logic [2:0] read_age;
 
   assign zero = kl_hist.zero_q;
+  assign fetch_writes = kl_hist.fetch_writes_q;
+  assign fetch_read = kl_hist.fetch_read_q;
+  assign fetch_word = kl_hist.fetch_word_q;
+  assign fetch_reserved = kl_hist.fetch_reserved_q;
+  assign fetch_clear = kl_hist.fetch_clear_q;
+  assign fetch_step = kl_hist.fetch_step_q;
+  assign fetch_source = kl_hist.fetch_source_q;
   assign data_writes = kl_hist.data_writes_q;
+  assign data_read = kl_hist.data_read_q;
   assign data_word = kl_hist.data_word_q;
   assign data_reserved = kl_hist.data_reserved_q;
   assign new_word = kl_hist.new_word;
-  assign new_count = kl_hist.new_count;
+  assign sum = kl_hist.sum;
   assign write_valid = kl_hist.write_valid_q;
   assign write_word = kl_hist.write_word_q;
   assign write_data = kl_hist.write_data_q;
@@ -75,7 +97,6 @@ module kl_hist_lemmas
   assign tail = kl_hist.tail_q;
   assign fill = kl_hist.fill_q;
   assign event_ready = kl_hist.event_ready_q;
-  assign read_in_data = kl_hist.read_in_data_q;
   assign rsp_valid = kl_hist.rsp_valid_q;
   assign rsp_count = kl_hist.rsp_count_q;
   assign read_open = kl_hist.u_props.read_open_q;
@@ -110,14 +131,16 @@ module kl_hist_lemmas
     end
   end
 
-  // the one open read is in the data stage or in the response register
+  // the one open read is in the fetch or data stage or in the response register
   logic read_ok;
 
-  assign read_ok = read_in_data == read_age[0] && rsp_valid == read_age[1] && read_open == |read_age
-      && read_age != 2'b11;
+  assign read_ok = fetch_read == read_age[0] && data_read == read_age[1] && rsp_valid == read_age[2]
+      && read_open == |read_age && (read_age & (read_age - 1'b1)) == '0;
 
   // Each watched counter is the value that a read issued now would find in the marks, the
-  // data and write stages and the RAM, plus the events of the counter still queued, saturated.
+  // pipeline and the RAM, plus the events of the counter still queued, saturated. An operation
+  // in the fetch stage has no result yet, so its result is worked out from what it will start
+  // from: zero if it selected no source, else the word as the later stages and the RAM hold it.
   logic [Watches-1:0] counter_ok;
   logic [Watches-1:0] answer_ok;
   logic [Watches-1:0] tally_ok;
@@ -136,6 +159,9 @@ module kl_hist_lemmas
     tally_t expect_events;
     tally_t expect_returned;
     logic expect_exact;
+    count_t settled;
+    count_t fetch_start;
+    count_t fetch_result;
     count_t base;
     logic [CountBits:0] total;
     count_t expected;
@@ -155,14 +181,21 @@ module kl_hist_lemmas
     assign high = watch[0];
 
     always_comb begin
+      if (data_writes && data_word == word) begin
+        settled = half(new_word, high);
+      end else if (write_valid && write_word == word) begin
+        settled = half(write_data, high);
+      end else begin
+        settled = half(ram[word], high);
+      end
+      fetch_start  = fetch_source == '0 ? '0 : settled;
+      fetch_result = fetch_clear[high] ? '0 : saturated(fetch_start, fetch_step[high]);
       if (zero[word[WordBits-1:PairBits]][word[PairBits-1:0]]) begin
         base = '0;
-      end else if (data_writes && data_word == word) begin
-        base = half(new_word, high);
-      end else if (write_valid && write_word == word) begin
-        base = half(write_data, high);
+      end else if (fetch_writes && fetch_word == word) begin
+        base = fetch_result;
       end else begin
-        base = half(ram[word], high);
+        base = settled;
       end
       total = (CountBits + 1)'(base);
       for (int entry = 0; entry < QueueDepth; entry++) begin
@@ -176,8 +209,10 @@ module kl_hist_lemmas
     assign counter_ok[index] = reference == expected
         && (watch[HIST_BIN_BITS-1:0] != '0 || reference == '0);
     assign answer_ok[index] = !open || (read_open
-        && (!read_age[0] || (data_reserved ? '0 : new_count) == expect_count)
-        && (!read_age[1] || rsp_count == expect_count));
+        && (!read_age[0] || (fetch_reserved ? '0 : saturated(
+        fetch_start, fetch_step[high]
+    )) == expect_count) && (!read_age[1] || (data_reserved ? '0 : sum[high]) == expect_count) &&
+        (!read_age[2] || rsp_count == expect_count));
     assign tally_ok[index] = (!exact
         || events == returned + tally_t'(reference) + (open && open_clear ? tally_t'(expect_count) : '0))
         && (!open || !expect_exact || expect_events == expect_returned + tally_t'(expect_count));

@@ -49,9 +49,9 @@ module kl_hist_props
   assign event_counted = hist_event_valid && ctrl.enable && event_bin != HIST_BIN_BITS'(HIST_RESERVED_BIN)
       && (ctrl.filter != 2'd1 || !hist_event.added) && (ctrl.filter != 2'd2 || hist_event.added);
 
-  // the one read kl_regs keeps open, answered two cycles after it was accepted
+  // the one read kl_regs keeps open, answered three cycles after it was accepted
   logic read_open_q;
-  logic [1:0] read_age_q;
+  logic [2:0] read_age_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,13 +64,13 @@ module kl_hist_props
       if (read_fire) begin
         read_open_q <= 1'b1;
       end
-      read_age_q <= {read_age_q[0], read_fire};
+      read_age_q <= {read_age_q[1:0], read_fire};
     end
   end
 
   logic answer_ok;
 
-  assign answer_ok = rd_rsp_valid == read_age_q[1];
+  assign answer_ok = rd_rsp_valid == read_age_q[2];
 
   // reference of each watched counter: in the simulator every counter, in the proof one counter
   // chosen freely during reset
@@ -231,7 +231,7 @@ module kl_hist_props
 
   hs_answer :
   assert property (@(posedge clk) disable iff (!rst_n) answer_ok)
-  else $error("kl_hist_props: response not two cycles after its read");
+  else $error("kl_hist_props: response not three cycles after its read");
 
   hs_read_ready :
   assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid |-> rd_req_ready)

@@ -1,9 +1,10 @@
 // Decode outcome histograms. The counters sit two to a RAM word and every change is a
-// read-modify-write through one three-stage pipeline (issue, data, write), with the last two
-// writes forwarded into the data stage, so an operation can issue in every cycle. Window reads
-// issue in the cycle they are accepted and add the matching events still in the queue, so a
-// read sees exactly the events taken before it. A clear marks its words as zero at once and a
-// background pass then writes them, the reset pass over every word included.
+// read-modify-write through one four-stage pipeline (issue, fetch, data, write). The fetch stage
+// only registers the RAM word, and every write still in flight is forwarded into the data stage,
+// so an operation can issue in every cycle. Window reads issue in the cycle they are accepted
+// and add the matching events still in the queue, so a read sees exactly the events taken before
+// it. A clear marks its words as zero at once and a background pass then writes them, the reset
+// pass over every word included.
 module kl_hist
   import kl_pkg::*;
 #(
@@ -42,6 +43,13 @@ module kl_hist
   localparam int unsigned FillBits = $clog2(QueueDepth + 1);
   localparam int unsigned StepBits = $clog2(QueueDepth + 1);
 
+  // sources of the data stage's old word
+  localparam int unsigned SourceWrite = 0;
+  localparam int unsigned SourceWritten = 1;
+  localparam int unsigned SourceEarlier = 2;
+  localparam int unsigned SourceRam = 3;
+  localparam int unsigned SourceCount = 4;
+
   if (Codes < 2 || CountBits < 1 || CountBits > 32) begin : g_cfg_check
     $error("kl_hist needs at least 2 codes and counters of 1 to 32 bits");
   end
@@ -58,6 +66,50 @@ module kl_hist
 
   function automatic word_t word_of(input counter_t counter);
     return word_t'({counter.code, counter.bin[HIST_BIN_BITS-1:1]});
+  endfunction
+
+  function automatic count_t half_of(input logic [WordWidth-1:0] word, input int half);
+    return word[half*CountBits+:CountBits];
+  endfunction
+
+  // Saturating add of a step of at most QueueDepth. Past the step's bits the carry only runs
+  // through ones, so those bits take it from a log-depth prefix AND of the count. A plain adder
+  // came out as one long carry chain in synthesis.
+  localparam int unsigned LowBits = CountBits > StepBits ? StepBits : CountBits;
+  localparam int unsigned HighBits = CountBits - LowBits;
+  localparam int unsigned HighWidth = HighBits > 0 ? HighBits : 1;
+  localparam int unsigned WideBits = CountBits + StepBits;
+
+  function automatic logic [CountBits:0] add_step(input count_t value,
+                                                  input logic [StepBits-1:0] step);
+    logic [CountBits:0] result;
+    logic [WideBits-1:0] wide;
+    logic [LowBits:0] low;
+    logic [HighWidth:0] ones;
+    logic overflow;
+    if (HighBits == 0) begin
+      wide = WideBits'(value) + WideBits'(step);
+      result = (CountBits + 1)'(wide);
+      overflow = (wide >> CountBits) != '0;
+    end else begin
+      low  = (LowBits + 1)'(LowBits'(value)) + (LowBits + 1)'(step);
+      ones = {HighWidth'(value >> LowBits), 1'b1};
+      for (int span = 1; span <= HighBits; span = span * 2) begin
+        for (int bit_index = HighBits; bit_index >= span; bit_index--) begin
+          ones[bit_index] = ones[bit_index] & ones[bit_index-span];
+        end
+      end
+      result = (CountBits + 1)'(low[LowBits-1:0]);
+      for (int bit_index = 0; bit_index < int'(HighBits); bit_index++) begin
+        result[LowBits+bit_index] = value[LowBits+bit_index] ^ (low[LowBits] & ones[bit_index]);
+      end
+      overflow = low[LowBits] & ones[HighBits];
+    end
+    result[CountBits] = overflow;
+    if (overflow) begin
+      result[CountBits-1:0] = '1;
+    end
+    return result;
   endfunction
 
   // incoming event
@@ -84,12 +136,12 @@ module kl_hist
   word_t read_word;
   logic read_issue;
   logic read_writes;
-  logic read_in_data_q;
+  logic fetch_read_q;
 
   assign read_counter.code = code_t'(rd_req.code);
   assign read_counter.bin = rd_req.bin;
   assign read_word = word_of(read_counter);
-  assign rd_req_ready = !read_in_data_q;
+  assign rd_req_ready = !fetch_read_q;
   assign read_issue = rd_req_valid && rd_req_ready;
   assign read_writes = rd_req.clear && read_counter.bin != bin_t'(HIST_RESERVED_BIN);
 
@@ -192,14 +244,36 @@ module kl_hist
   logic issue_valid;
   logic issue_writes;
   logic issue_zero;
+  word_t lookup_word;
+  word_t head_word;
+  logic read_zero;
+  logic head_zero;
+  logic ram_read;
+  logic issue_high;
+  logic issue_clears;
   logic [StepBits-1:0] issue_step;
+  logic hit_fetch;
+  logic hit_data;
+  logic hit_write;
 
   assign pass_issue = !read_issue && busy;
   assign event_issue = !read_issue && !busy && head_live;
   assign issue_valid = read_issue || pass_issue || event_issue;
   assign issue_writes = pass_issue || event_issue || (read_issue && read_writes);
   assign issue_word = read_issue ? read_word : pass_issue ? pass_word : word_of(head);
-  assign issue_zero = pass_issue || zero_q[issue_word[WordBits-1:PairBits]][issue_word[PairBits-1:0]];
+
+  // A read or an event reads the RAM at the word it names. The pass word comes out of the search
+  // over the marks late in the cycle, so it is kept off the RAM address and the compares. The
+  // mark and forward lookups run for the read and the queue head alike, and read_issue only
+  // picks one at the end.
+  assign head_word = word_of(head);
+  assign lookup_word = read_issue ? read_word : head_word;
+  assign read_zero = zero_q[read_word[WordBits-1:PairBits]][read_word[PairBits-1:0]];
+  assign head_zero = zero_q[head_word[WordBits-1:PairBits]][head_word[PairBits-1:0]];
+  assign issue_zero = read_issue ? read_zero : pass_issue || head_zero;
+  assign ram_read = read_issue ? !read_zero : event_issue && !head_zero;
+  assign issue_high = read_issue ? read_counter.bin[0] : head.bin[0];
+  assign issue_clears = read_issue && read_writes;
   assign issue_step = read_issue ? read_queued : StepBits'(event_issue);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -219,31 +293,51 @@ module kl_hist
     end
   end
 
+  // fetch stage: the RAM word is only registered
+  logic fetch_valid_q;
+  logic fetch_writes_q;
+  logic fetch_reads_ram_q;
+  word_t fetch_word_q;
+  logic fetch_high_q;
+  logic fetch_reserved_q;
+  logic [1:0] fetch_clear_q;
+  logic [1:0][StepBits-1:0] fetch_step_q;
+  logic [SourceCount-1:0] fetch_source_q;
+  logic [WordWidth-1:0] ram_word;
+
   // data stage
   logic data_valid_q;
   logic data_writes_q;
+  logic data_read_q;
   word_t data_word_q;
   logic data_high_q;
-  logic data_zero_q;
-  logic data_from_write_q;
-  logic data_from_written_q;
-  logic data_clear_q;
   logic data_reserved_q;
-  logic [StepBits-1:0] data_step_q;
-  logic [WordWidth-1:0] ram_word;
-  logic [WordWidth-1:0] old_word;
+  logic [1:0] data_clear_q;
+  logic [1:0][StepBits-1:0] data_step_q;
+  logic [1:0][SourceCount-1:0] data_source_q;
+  logic [WordWidth-1:0] ram_q;
   logic [WordWidth-1:0] new_word;
-  count_t old_count;
-  count_t new_count;
-  count_t kept_count;
-  logic carry;
-  count_t sum;
+  logic [1:0][CountBits-1:0] old_count;
+  logic [1:0][CountBits-1:0] sum;
+  logic [1:0] carry;
 
-  // write stage and the word written one cycle before
+  // write stage and the words written one and two cycles before
   logic write_valid_q;
   word_t write_word_q;
   logic [WordWidth-1:0] write_data_q;
   logic [WordWidth-1:0] written_data_q;
+  logic [WordWidth-1:0] earlier_data_q;
+
+  // The RAM returns the old word for a read in the cycle of its write, so every write still
+  // in flight when an operation issues is forwarded to it, the latest one winning. The
+  // operations one, two and three ahead are then in the write stage and in the two copies of
+  // the words written since.
+  assign hit_fetch = fetch_writes_q
+      && (read_issue ? fetch_word_q == read_word : fetch_word_q == head_word);
+  assign hit_data = data_writes_q
+      && (read_issue ? data_word_q == read_word : data_word_q == head_word);
+  assign hit_write = write_valid_q
+      && (read_issue ? write_word_q == read_word : write_word_q == head_word);
 
   kl_ram_1r1w #(
       .Cfg  (Cfg),
@@ -251,8 +345,8 @@ module kl_hist
       .Width(WordWidth)
   ) u_ram (
       .clk    (clk),
-      .rd_en  ((read_issue || event_issue) && !issue_zero),
-      .rd_addr(issue_word),
+      .rd_en  (ram_read),
+      .rd_addr(lookup_word),
       .rd_data(ram_word),
       .wr_en  (write_valid_q),
       .wr_addr(write_word_q),
@@ -261,47 +355,76 @@ module kl_hist
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      data_valid_q   <= 1'b0;
-      data_writes_q  <= 1'b0;
-      read_in_data_q <= 1'b0;
+      fetch_valid_q <= 1'b0;
+      fetch_writes_q <= 1'b0;
+      fetch_read_q <= 1'b0;
+      fetch_reads_ram_q <= 1'b0;
     end else begin
-      data_valid_q   <= issue_valid;
-      data_writes_q  <= issue_valid && issue_writes;
-      read_in_data_q <= read_issue;
+      fetch_valid_q <= issue_valid;
+      fetch_writes_q <= issue_valid && issue_writes;
+      fetch_read_q <= read_issue;
+      fetch_reads_ram_q <= ram_read;
     end
   end
 
-  // The forward selects are decided at issue against the words one and two stages ahead,
-  // because the RAM returns the old word for a read in the cycle of its write.
   always_ff @(posedge clk) begin
     if (issue_valid) begin
-      data_word_q <= issue_word;
-      data_high_q <= read_issue ? read_counter.bin[0] : head.bin[0];
-      data_zero_q <= issue_zero;
-      data_from_write_q <= data_writes_q && data_word_q == issue_word;
-      data_from_written_q <= write_valid_q && write_word_q == issue_word;
-      data_clear_q <= read_issue && read_writes;
-      data_reserved_q <= read_issue && read_counter.bin == bin_t'(HIST_RESERVED_BIN);
-      data_step_q <= issue_step;
+      fetch_word_q <= issue_word;
+      fetch_high_q <= issue_high;
+      fetch_reserved_q <= read_issue && read_counter.bin == bin_t'(HIST_RESERVED_BIN);
+      fetch_clear_q <= {issue_clears && issue_high, issue_clears && !issue_high};
+      fetch_step_q[1] <= issue_high ? issue_step : '0;
+      fetch_step_q[0] <= issue_high ? '0 : issue_step;
+      fetch_source_q[SourceWrite] <= !issue_zero && hit_fetch;
+      fetch_source_q[SourceWritten] <= !issue_zero && !hit_fetch && hit_data;
+      fetch_source_q[SourceEarlier] <= !issue_zero && !hit_fetch && !hit_data && hit_write;
+      fetch_source_q[SourceRam] <= !issue_zero && !hit_fetch && !hit_data && !hit_write;
     end
   end
 
-  always_comb begin
-    if (data_zero_q) begin
-      old_word = '0;
-    end else if (data_from_write_q) begin
-      old_word = write_data_q;
-    end else if (data_from_written_q) begin
-      old_word = written_data_q;
-    end else begin
-      old_word = ram_word;
+  always_ff @(posedge clk) begin
+    if (fetch_reads_ram_q) begin
+      ram_q <= ram_word;
     end
-    old_count = data_high_q ? old_word[WordWidth-1:CountBits] : old_word[CountBits-1:0];
-    {carry, sum} = {1'b0, old_count} + (CountBits + 1)'(data_step_q);
-    new_count = carry ? '1 : sum;
-    kept_count = data_clear_q ? '0 : new_count;
-    new_word = data_high_q ? {kept_count, old_word[CountBits-1:0]}
-        : {old_word[WordWidth-1:CountBits], kept_count};
+  end
+
+  // data stage: merge, then both halves added in parallel
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_valid_q  <= 1'b0;
+      data_writes_q <= 1'b0;
+      data_read_q   <= 1'b0;
+    end else begin
+      data_valid_q  <= fetch_valid_q;
+      data_writes_q <= fetch_valid_q && fetch_writes_q;
+      data_read_q   <= fetch_valid_q && fetch_read_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_valid_q) begin
+      data_word_q <= fetch_word_q;
+      data_high_q <= fetch_high_q;
+      data_reserved_q <= fetch_reserved_q;
+      data_clear_q <= fetch_clear_q;
+      data_step_q <= fetch_step_q;
+      data_source_q <= {2{fetch_source_q}};
+    end
+  end
+
+  // An operation that starts from zero has no source selected. Each half has its own copy of
+  // the selects to halve their load.
+  always_comb begin
+    logic [SourceCount-1:0] source;
+    for (int half = 0; half < 2; half++) begin
+      source = data_source_q[half];
+      old_count[half] = ({CountBits{source[SourceWrite]}} & half_of(write_data_q, half)) |
+          ({CountBits{source[SourceWritten]}} & half_of(written_data_q, half)) |
+          ({CountBits{source[SourceEarlier]}} & half_of(earlier_data_q, half)) |
+          ({CountBits{source[SourceRam]}} & half_of(ram_q, half));
+      {carry[half], sum[half]} = add_step(old_count[half], data_step_q[half]);
+      new_word[half*CountBits+:CountBits] = data_clear_q[half] ? '0 : sum[half];
+    end
   end
 
   // write stage
@@ -318,9 +441,8 @@ module kl_hist
       write_word_q <= data_word_q;
       write_data_q <= new_word;
     end
-    if (write_valid_q) begin
-      written_data_q <= write_data_q;
-    end
+    written_data_q <= write_data_q;
+    earlier_data_q <= written_data_q;
   end
 
   // read response
@@ -331,13 +453,13 @@ module kl_hist
     if (!rst_n) begin
       rsp_valid_q <= 1'b0;
     end else begin
-      rsp_valid_q <= read_in_data_q;
+      rsp_valid_q <= data_read_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_in_data_q) begin
-      rsp_count_q <= data_reserved_q ? '0 : new_count;
+    if (data_read_q) begin
+      rsp_count_q <= data_reserved_q ? '0 : sum[data_high_q];
     end
   end
 
@@ -381,8 +503,8 @@ module kl_hist
   assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> reads_open_q == 2'd1)
   else $error("kl_hist: response without a read");
 
-  assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> ##2 rd_rsp_valid)
-  else $error("kl_hist: window read not answered two cycles after it was accepted");
+  assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> ##3 rd_rsp_valid)
+  else $error("kl_hist: window read not answered three cycles after it was accepted");
 
   assert property (@(posedge clk) disable iff (!rst_n) fill_q <= FillBits'(QueueDepth))
   else $error("kl_hist: event queue holds %0d entries", fill_q);
@@ -393,7 +515,7 @@ module kl_hist
   assert property (@(posedge clk) disable iff (!rst_n) $countones(queue_valid_q) == 32'(fill_q))
   else $error("kl_hist: queue valid bits disagree with the fill count");
 
-  assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid && data_reserved_q |-> rd_rsp.count == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) data_read_q && data_reserved_q |=> rd_rsp.count == '0)
   else $error("kl_hist: bin 0 read as %0d", rd_rsp.count);
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -401,12 +523,24 @@ module kl_hist
   else
     $error("kl_hist: bin 0 of word %0d written as %0d", write_word_q, write_data_q[CountBits-1:0]);
 
-  assert property (@(posedge clk) disable iff (!rst_n) data_valid_q && !data_clear_q |-> new_count >= old_count)
-  else $error("kl_hist: counter went from %0d to %0d", old_count, new_count);
+  assert property (@(posedge clk) disable iff (!rst_n) data_valid_q |-> $onehot0(
+      data_source_q[0]
+  ) && data_source_q[0] == data_source_q[1])
+  else $error("kl_hist: data stage takes its word from %b", data_source_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n) data_valid_q && data_step_q != '0 && !carry
-      |-> new_count == old_count + count_t'(data_step_q))
-  else $error("kl_hist: counter below saturation added wrongly");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_valid_q |-> data_step_q[0] == '0 || data_step_q[1] == '0)
+  else $error("kl_hist: both halves of word %0d stepped", data_word_q);
+
+  for (genvar half = 0; half < 2; half++) begin : g_half_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        data_valid_q && !data_clear_q[half] |-> sum[half] >= old_count[half])
+    else $error("kl_hist: counter went from %0d to %0d", old_count[half], sum[half]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        data_valid_q && !carry[half] |-> sum[half] == old_count[half] + count_t'(data_step_q[half]))
+    else $error("kl_hist: counter below saturation added wrongly");
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n)
       queue_valid_q[head_q] && !queue_killed_q[head_q] && !kill_now[head_q] && !busy && !read_issue |->
