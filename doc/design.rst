@@ -544,14 +544,22 @@ specification two to a RAM word, the even bin in the low half and the odd bin
 in the high half, at word 16c + b/2. The shipped build has 256 words of 64
 bits in one kl_ram_1r1w, which the macro build maps to two 128x64 tiles. The
 RAM has no write mask, so every change is a read-modify-write of the whole
-word through one pipeline of three stages: issue (RAM read), data (merge, add
-with saturation or zero a half) and write. One operation issues per cycle, in
-this order of priority: a window read, a word of the clear pass, the head of
-the event queue. An operation on a word that is still in the data or write
-stage takes the new word from that stage, and one on the word written in the
-cycle before takes it from a copy of that write, because the RAM returns the
-old word for a read in the cycle of its write. Operations therefore never wait
-for each other, and writes land in issue order.
+word through one pipeline of four stages: issue (RAM read), fetch (the RAM
+word is registered), data (merge, add with saturation or zero a half) and
+write. One operation issues per cycle, in this order of priority: a window
+read, a word of the clear pass, the head of the event queue. At issue, an
+operation is compared with the writes in the fetch, data and write stages, and
+the latest one on its word is forwarded to it. In its data stage it then takes
+the word from the write stage or from one of two copies of the words written
+in the last two cycles, because the RAM returns the old word for a read in the
+cycle of its write and the next write lands while the operation is in its
+fetch stage. Operations therefore never wait for each other, and writes land
+in issue order.
+
+The fetch stage keeps the RAM's read data off the adder, since in the macro
+build it arrives late and drives a large load. The data stage adds the step
+(at most 4) to both halves at once, with the other half's step 0, so the half
+is picked only for the response.
 
 An event is filtered by HIST_CTRL.ENABLE and FILTER as it arrives and then
 waits in a queue of four. An event for bin 0 (an OK decode of 0 iterations) is
@@ -559,7 +567,7 @@ dropped like a filtered one. hist_event_ready comes from a register and is low
 in every cycle that starts with four events in the queue, which holds the
 completion writer.
 
-A window read issues in the cycle it is accepted and is answered two cycles
+A window read issues in the cycle it is accepted and is answered three cycles
 later. Besides the word, it adds the events of its counter that still wait in
 the queue, so it returns every event taken before it and none taken in its own
 cycle. A read with READ_CLEAR writes 0 to its half and marks those queued
@@ -587,7 +595,7 @@ marked.
 =======================  =====================================================
 Operation                Wait
 =======================  =====================================================
-Window read              none, answered 2 cycles after it is accepted
+Window read              none, answered 3 cycles after it is accepted
 Word of the clear pass   issues in every cycle without a window read, so a
                          pass over n words ends within 2n cycles, and within n
                          cycles without reads
@@ -597,7 +605,7 @@ Queued event             waits while any word is marked, then issues in every
 =======================  =====================================================
 
 Window reads issue at most every other cycle, because the unit takes no read
-while one is in its data stage. The unit's
+while one is in its fetch stage. The unit's
 assertions check these waits, the queue's fill and the handshakes. The proof
 kl_hist_count (``make formal``) checks the answers of the window reads against
 a reference counter at two codes and 3-bit counters, by induction together
