@@ -968,12 +968,12 @@ async def hist_window_reads(dut):
         if read_clear and bin_index:
             assert await lite.read(hist_address(code, bin_index)) == 0
 
-    # kl_hist takes a read at once and answers two cycles later: R is valid six cycles after AR
-    hist.ready_rate, hist.min_latency, hist.max_latency = 1.0, 2, 2
+    # kl_hist takes a read at once and answers three cycles later: R is valid seven cycles after AR
+    hist.ready_rate, hist.min_latency, hist.max_latency = 1.0, 3, 3
     for code, bin_index in ((1, 2), (14, 30)):
         accepted = await offer(dut, read=hist_address(code, bin_index))
         _, cycles = await collect(dut, reads=1)
-        assert cycles[0] - accepted == 6, f"R valid {cycles[0] - accepted} cycles after AR"
+        assert cycles[0] - accepted == 7, f"R valid {cycles[0] - accepted} cycles after AR"
     hist.ready_rate, hist.min_latency, hist.max_latency = 0.6, 1, 6
 
     # the answer waits for rready and stays put
