@@ -385,3 +385,16 @@ queued during a pass, and the reset pass from three random RAM states.
      - The specification states the bound for R and B not held and no earlier
        access waiting.
      - Every top-level histogram test checks the bound on each window read
+   * - H-7
+     - Synthesis of the whole top at the slow corner with an ideal clock gave
+       -255.8 ps, with 90 endpoints in u_hist. The RAM's read data fanned out
+       to 166 loads (about 600 ps) before the forwarding select, the half
+       select and a 32-bit saturating add, all in one cycle.
+     - High
+     - A fetch stage registers the RAM word, and the next cycle forwards
+       every write still in flight and adds on both halves at once, with the
+       half picked after the adders. A window read is answered a cycle later,
+       still inside the 16-cycle bound. kl_hist alone went from +126.2 to
+       +623.7 ps.
+     - ``make synth`` (Measured results in the README), kl_hist unit tests
+       and ``kl_hist_count`` on the new pipeline
