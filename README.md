@@ -4,14 +4,16 @@ Klatovy-LDPC is a non-binary LDPC codec for quasi-cyclic codes over GF(64),
 written in SystemVerilog. It decodes with a layered Extended Min-Sum decoder
 (16 check-node processors, up to 30 iterations), encodes systematically with
 rate matching, keeps 32 HARQ soft-combining slots, and moves descriptors and
-data over a 128-bit AXI4 manager. Software programs it over AXI4-Lite.
+data over a 128-bit AXI4 manager. It also counts, per code, how many decodes
+converged after each iteration count and how many failed. Software programs it
+over AXI4-Lite.
 
 ```
             AXI4-Lite                                   AXI4 manager (128 bit)
                 |                                               |
-            kl_regs ---- code table, ring regs, irq         kl_dma
-                |                                      /   |    |     \
-            kl_jobq ------ descriptors, completions --+    |    |      |
+  kl_hist - kl_regs ---- code table, ring regs, irq         kl_dma
+      |         |                                      /   |    |     \
+      +---- kl_jobq ------ descriptors, completions --+    |    |      |
                 |  dispatch                                |    |      |
         +-------+--------------------+                     |    |      |
         |                            |                     |    |      |
@@ -25,11 +27,13 @@ data over a 128-bit AXI4 manager. Software programs it over AXI4-Lite.
 
 ## Release
 
-This is release 1.0 of Klatovy-LDPC. It has every feature that the
-requirements list, and no known data corruption or hang. The whole top meets
-450 MHz at the slow corner in synthesis, and it is laid out unit by unit. One
-unit, kl_layer_mem, misses setup and hold by a few tens of picoseconds when
-laid out alone, and is listed under Known issues with the other open points.
+This is release 1.0 of Klatovy-LDPC with the first item of the requirements'
+later work, the on-chip histograms of iterations and failures (register ID
+minor version 1). It has every feature of release 1.0 and the histograms, and
+no known data corruption or hang. The whole top meets 450 MHz at the slow
+corner in synthesis, and every unit, the histogram unit included, is laid out
+alone and meets every layout target. The open points are listed under Known
+issues.
 
 ## Features
 
@@ -48,7 +52,10 @@ Each feature is shown by the tests named beside it. Unit tests are in
 | AXI4 manager with unaligned starts and lengths, 4 KB splits and per-job error reporting | kl_dma tests, top `ReadErrorTest`, `DescriptorErrorTest`, `BadDescriptorTest`, `CompletionOrderTest` |
 | Reset in mid-traffic and an access in the first cycle after it | top `ResetTest`, kl_sync_reset test |
 | ASAP7 macro RAMs behind the RAM wrappers | kl_ram_sp and kl_ram_1r1w tests, kl_decoder and top tests with `KL_ASAP7_MACROS` |
-| Races at the ports (abort against a completion record, RING_HEAD during a descriptor read, W1C against a hardware set, a full completion ring) and randomized mixed traffic checked against the model | top `AbortRaceTest`, `RingHeadRaceTest`, `IrqClearRaceTest`, `CompletionFullTest`, `QuiesceResetTest`, `MixedTrafficTest`, `MixedTrafficLongTest` |
+| Races at the ports (abort against a completion record, RING_HEAD during a descriptor read, W1C against a hardware set, a full completion ring, a descriptor read error inside a flushed range) and randomized mixed traffic checked against the model | top `AbortRaceTest`, `RingHeadRaceTest`, `IrqClearRaceTest`, `CompletionFullTest`, `QuiesceResetTest`, `FlushThenDescErrorTest`, `DescErrorThenFlushTest`, `MixedTrafficTest`, `MixedTrafficLongTest` |
+| Register accesses served in the order they were accepted, also while the manager holds R or B | kl_regs `random_access_order`, `write_behind_stalled_read`, `read_behind_stalled_write` |
+| Reset from any random start state, on both simulators | top `RandomStartTest` (seeds 2 to 5), `HistResetTest` |
+| Histograms of decode outcomes per code (bins 1 to 30 for OK by iteration count, bin 31 for DECODE_FAIL), ENABLE, a filter on first transmissions or combined decodes, HIST_CLEAR, read-and-clear, saturating 32-bit counters, zero after reset | kl_hist unit tests and proof `kl_hist_count`, top `HistRegisterTest`, `HistTrafficTest`, `HistControlTest`, `HistClearRaceTest`, `HistReadClearTest`, `HistResetTest`, `HistBackToBackTest`, `HistEventQueueTest`, `HistReadErrorTest` |
 
 The design is described in `doc/design.rst`, the ports, registers and memory
 formats in `doc/interface.rst`, the review findings in
@@ -155,34 +162,46 @@ figures.
 
 ## Known issues
 
-- The whole top's synthesis margin is small (+43.6 ps in the code table's
-  commit check, +55.6 ps in the AXI4 manager) and has moved by over 100 ps between runs of nearly the same
-  RTL, so a change anywhere can bring a miss back (syn/README.rst).
-- Proofs are bounded for kl_jobq (8, 11 and 15 cycles, one whole decode job
-  at the smallest size, with the descriptor fetch cut off, so the FLUSH
-  timing is checked in the simulator only), the kl_dma streams (10 cycles,
-  which reaches one single-beat read but not the order of two requests), the
-  kl_unload streams and one soft-buffer job. The CNP scheduler's output proof
-  holds by induction for rows of weight 3 to 12 at the proof build's lead of
-  2 cycles, and the leads of 32 and 33 are checked in the simulator. Its
-  input and ECN-unit checks are bounded at 55 cycles with rows of weight 3
+- The whole top's synthesis margin is small and has moved by over 100 ps
+  between runs of nearly the same RTL, so a change anywhere can bring a miss
+  back (syn/README.rst). The layout constraints now time input ports against
+  a virtual clock with each unit's clock tree latency, and synthesis of a unit
+  alone builds a different netlist under them (kl_jobq alone went from +164.3
+  to +14.7 ps).
+- Output ports are still timed against the ideal clock in the unit layouts,
+  because one latency value serves both corners and the fast corner's tree is
+  shorter. This keeps the output setup check stricter than in the chip, but
+  the output hold check is looser than it would be against registers on the
+  same tree. The input latency is the slow corner's, so input hold at the
+  fast corner is also checked with more latency than the chip would have
+  (syn/README.rst).
+- Proofs are bounded for kl_jobq (8, 11 and 15 cycles, one whole decode job at
+  the smallest size, with the descriptor fetch cut off, so the FLUSH timing and
+  the held flush range after a read error are checked in the simulator only),
+  the kl_dma streams at full size (10 cycles), the kl_unload streams and one
+  soft-buffer job. The order of two requests of each of two DMA clients is
+  proved on a reduced build only (17 cycles for reads, 16 and 19 for writes),
+  with a memory that answers within a cycle and write clients that offer data
+  and take responses at once, and wr_w_stable is proved to 10 cycles only. The
+  CNP scheduler's output proof holds by induction for rows of weight 3 to 12
+  at the proof build's lead of 2 cycles, and the leads of 32 and 33 are checked
+  in the simulator. Its input and ECN-unit checks are bounded at 55 cycles with
+  rows of weight 3. The histogram proof holds by induction on a build of two
+  codes and 3-bit counters, and the full build is checked in the simulator
   (formal/README.rst).
-- `make mutants` checks that the six equivalent rows' lines are still in
-  place but does not run their eqy proofs again, which take 1.5 to 7 minutes
-  each (`python3 dv/mutants/equiv.py MNN`). M15's proof compares the rate
-  matcher's fetched status only while its valid is high, which is how the soft
-  buffer reads it.
-- A ring that has finished a FLUSH and then gets a descriptor read error on a
-  read inside the flushed range restarts its fetch after that descriptor once
-  software re-enables it, and the descriptors read again then run normally
-  instead of completing FLUSHED. This was found by reasoning and is not
-  tested.
-- From the random start states of seeds 3 and 5 (2 to 5 on Verilator), the
-  top-level `RandomStartTest` fails. There the synchronized reset already
-  starts low, so no falling edge reaches the registers, and they keep their
-  random values until the first rising clock edge, where the checker sees
-  ready and valid outputs at 1 while `rst_n` is low. In silicon an
-  asynchronous clear acts on its level. Seed 1, which the other tests use,
-  passes.
+- M15's equivalence proof compares the rate matcher's fetched status only
+  while its valid is high, which is how the soft buffer reads it.
+- Histogram events wait while a clear pass runs (256 cycles after a clear of
+  every code, up to 512 while window reads come every other cycle), and
+  completion records wait behind a full event queue meanwhile. The
+  specification allows this and gives no upper bound on how long HIST_BUSY
+  stays set, so the tests check it only from below.
+- The 13 `*_verilator` tests of the unit testbenches run in no make target
+  (every target leaves out that marker). The same testbenches run on Verilator
+  inside `make coverage`.
+- The coverage report counts only the files that some Verilator run compiles.
+  All 58 files of `rtl/` are in it today, but a file reached only by tests on
+  the simulator would drop out without a warning. `dv/top/cover_report.py`
+  also counts stale cover files in a developer's build folder.
 - Verilator 5.052 computes `128'(word >> n)` wrongly when `word` is a packed
   two-dimensional array. kl_ratematch_rx uses a flat vector to avoid it.
