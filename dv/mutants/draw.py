@@ -28,6 +28,11 @@ HEADER = """\
 # A line that a split moved to a new file has both files in the file column, as old>new.
 # status is one of: not run, killed, survived, equivalent, waived (note gives the reason).
 # Rows proved equivalent or waived are not simulated, but their line must still be in place.
+# An equivalent row keeps its result while the digest that equiv_digests.csv holds for its
+# proof matches the files the proof reads. Otherwise run.py proves it again, and a missing
+# digest or a proof that does not hold fails the run.
+# A simulated row's tests get a watchdog of twice their simulated time on the clean RTL plus
+# 20 us. The watchdog firing is a kill, and a wall-clock time-out is not.
 """
 
 EXCLUDED = {"kl_pkg.sv", "kl_ram_1r1w.sv", "kl_ram_sp.sv"}
@@ -217,29 +222,36 @@ def read_table(path):
 
 
 def write_table(path, rows):
+    # an existing table keeps its own header comments
+    header = HEADER
+    if path.is_file():
+        header = "".join(line for line in path.read_text().splitlines(True) if line.startswith("#")) or HEADER
     path.parent.mkdir(parents=True, exist_ok=True)
     out = io.StringIO()
     writer = csv.DictWriter(out, fieldnames=COLUMNS, lineterminator="\n")
     writer.writeheader()
     for row in rows:
         writer.writerow({column: row.get(column, "") for column in COLUMNS})
-    path.write_text(HEADER + out.getvalue())
+    path.write_text(header + out.getvalue())
 
 
-def draw(table, per_class):
+def draw(table, per_class, scratch, unit=None):
     rows = read_table(table)
     taken = {(row["file"], row["old"].strip()) for row in rows}
     wanted = {"control": per_class, "datapath": per_class}
     for row in rows:
-        wanted[row["class"]] -= 1
+        if unit is None or row["unit"] == unit:
+            wanted[row["class"]] -= 1
 
     candidates = {}
     for path in unit_files():
+        if unit is not None and unit_of(path.name) != unit:
+            continue
         relative = path.relative_to(REPO).as_posix()
         for number, line in eligible_lines(path):
             candidates[f"{relative}:{number}"] = line
     order = shuffled(sorted(candidates, key=lambda key: (key.split(":")[0], int(key.split(":")[1]))),
-                     random_source(SCRATCH / "random_source"))
+                     random_source(scratch / "random_source"))
 
     next_id = max([int(row["id"][1:]) for row in rows] or [0]) + 1
     added = []
@@ -266,6 +278,8 @@ def draw(table, per_class):
         taken.add((relative, line.strip()))
         wanted[kind] -= 1
         next_id += 1
+    if not candidates:
+        raise SystemExit(f"draw: no eligible lines for unit {unit}")
     if any(count > 0 for count in wanted.values()):
         raise SystemExit(f"draw: ran out of lines, still short of {wanted}")
     write_table(table, rows + added)
@@ -278,6 +292,8 @@ def main():
     parser.add_argument("--dry-run", action="store_true",
                         help="draw into the build folder and leave the committed table alone")
     parser.add_argument("--per-class", type=int, default=PER_CLASS)
+    parser.add_argument("--unit", help="draw only from this unit's files, up to --per-class rows of it in each class")
+    parser.add_argument("--scratch", type=Path, default=SCRATCH, help="folder for the random source and the dry run")
     parser.add_argument("--list", action="store_true", help="print every eligible line and its class")
     args = parser.parse_args()
 
@@ -290,10 +306,14 @@ def main():
                 print(f"{path.relative_to(REPO)}:{number}\t{kind}\t{operator}\t{line.strip()}")
         return 0
 
-    table = SCRATCH / "dry_run" / "mutants.csv" if args.dry_run else args.table
+    table = args.scratch / "dry_run" / "mutants.csv" if args.dry_run else args.table
     if args.dry_run and table.exists():
         table.unlink()
-    added, pool = draw(table, args.per_class)
+    # a unit's dry run appends to a copy of the table, so that its ids follow the committed rows
+    if args.dry_run and args.unit:
+        table.parent.mkdir(parents=True, exist_ok=True)
+        table.write_text(args.table.read_text())
+    added, pool = draw(table, args.per_class, args.scratch.resolve(), args.unit)
     print(f"draw: {len(added)} rows appended to {table} from {pool} eligible lines")
     for row in added:
         print(f"  {row['id']} {row['file']}:{row['line']} {row['unit']} {row['class']} {row['operator']}")
