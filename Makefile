@@ -172,7 +172,7 @@ pnr-equiv:
 
 # Figures of every unit laid out; a unit in the list without a layout or a check is an error
 PNR_REPORT_UNITS ?= ecn perm intrinsic regs enc unload jobq ratematch dma cnp_proc cnp_sched \
-  vnu_msg vnu_dec layer_front layer_back layer_mem layer_sched layer_jobs layer_out layer_syn
+  vnu_msg vnu_dec layer_front layer_back layer_mem layer_sched layer_jobs layer_out layer_syn hist
 PNR_REPORT_ARGS ?=
 pnr-report:
 	python3 tools/layout_report.py --build $(BUILD) --units $(PNR_REPORT_UNITS) $(PNR_REPORT_ARGS)
