@@ -102,6 +102,13 @@ UNMATCHED = {
         "purge": True,
     },
     "M29": {"nets": ["eng_term_q", "eng_term_valid_q"]},
+    "M34": {
+        "nets": [
+            "fetch_valid_q", "fetch_writes_q", "fetch_read_q", "data_valid_q", "data_writes_q", "data_read_q",
+            "data_word_q", "data_high_q", "data_reserved_q", "data_clear_q", "data_step_q", "data_source_q",
+            "old_count", "sum", "carry", "new_word",
+        ],
+    },
 }
 
 MATCHED_TEMPLATE = """\
