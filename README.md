@@ -110,7 +110,7 @@ checked with `make coverage CI_SPLIT=1`.
 | `make elab` | elaboration of the whole design with no latch, loop, undriven or multiply driven net |
 | `make coverage` | the same tests on Verilator (under `make ci` only those of `dv/ci_targets.txt`), one merged line and branch report of `rtl/` that fails below 90 %, then the top-level cover points from the runs of both targets, which fail if one is not hit |
 | `make formal` | every proof in `formal/` (`formal/README.rst`) |
-| `make mutants` | all 30 rows of `dv/mutants/mutants.csv` |
+| `make mutants` | all 34 rows of `dv/mutants/mutants.csv` |
 | `make test-slow` | the 200-frame acceptance run, the throughput run and the longer top-level tests |
 | `make synth`, `make synth-<unit>` | synthesis of the whole top or of one unit at the slow corner |
 | `make pnr PNR_UNIT=<unit>`, `make pnr-equiv`, `make pnr-report` | layout of one unit, equivalence of its routed netlist, and the table of every laid-out unit (`syn/README.rst`) |
@@ -152,7 +152,7 @@ figures.
 | Line and branch coverage of `rtl/`, whole suite merged | 90 % each | 96.5 % of lines, 96.9 % of branches, no exclusions | `make coverage` |
 | Top-level cover points of `doc/test_plan.rst` | every point hit | 38 of 38 | `make coverage` |
 | Proofs (formal/README.rst) | every job decided | 17 of 17 pass: 9 unbounded, 8 bounded at 8 to 808 cycles | `make formal` |
-| Mutants, 30 deliberate one-line test bugs | every row killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent with eqy from reset, none waived | `make mutants` (proofs by `python3 dv/mutants/equiv.py MNN`) |
+| Mutants, 34 deliberate one-line test bugs | every row killed or proved equivalent, at most two waived | 27 killed, 7 proved equivalent with eqy from reset, none waived, in 3.5 CPU minutes with 2 parallel jobs | `make mutants` (proofs by `python3 dv/mutants/equiv.py MNN`) |
 | Whole top, worst setup slack at the slow corner, ideal clock | 0 ps or more | +42.2 ps in kl_dma's write manager (1,114,300 cells, 255,242 registers, 483 macros, 224,957 um²), no endpoint below zero, and +10 ps by the estimate of the layout | `make synth` |
 | Units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | all 21 units met, the least margin kl_layer_back +32.2, kl_dma +36.0, kl_layer_jobs +64.4 and kl_layer_front +79.4 ps, the rest +164.3 ps or more (kl_hist +623.7 ps) | `make synth-<unit>` (run by `make pnr`) |
 | Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | 21 units, kl_hist included: every net routed, no DRC violation, delays on every port and no negative slack in all, with input delays against a virtual clock that has each unit's clock tree latency; the least margins +291.2 ps setup at WC (kl_layer_jobs) and +4.2 ps hold at BC (kl_dma), kl_layer_mem +382.7 and +27.9 ps, kl_hist +793.7 and +12.5 ps; 17,436 hold buffers in all (125 in kl_hist), against 401,647 in the other 20 with input delays against the ideal clock | `make pnr PNR_UNIT=<unit>`, `make pnr-report` |
