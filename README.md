@@ -149,16 +149,16 @@ figures.
 | Acceptance, 200 frames across the four test codes and four Eb/N0 points each | output bits, iteration counts and syndrome weights equal to the model's | all 200 equal; the 300-descriptor mixed traffic run also equal, 301 of 301 jobs | `make test-slow` (top-level `AcceptanceTest`, `MixedTrafficLongTest`) |
 | Fixed-point model against the float FFT-domain sum-product, n192_r12, FER 1e-2, 2,000 frames a point, 30 iterations | within 0.25 dB | 0.148 dB (1.898 against 1.750 dB, offset 3), from an earlier run on the same model | `make accuracy` |
 | HARQ, n192_r12, 300 model frames at 1.5 dB per version | combined at least as good as either version | 300 combined, 209 and 215 alone, from an earlier run on the same model | `make accuracy` |
-| Line and branch coverage of `rtl/`, whole suite merged | 90 % each | 96.5 % of lines, 96.9 % of branches, no exclusions | `make coverage` |
-| Top-level cover points of `doc/test_plan.rst` | every point hit | 38 of 38 | `make coverage` |
-| Proofs (formal/README.rst) | every job decided | 17 of 17 pass: 9 unbounded, 8 bounded at 8 to 808 cycles | `make formal` |
-| Mutants, 34 deliberate one-line test bugs | every row killed or proved equivalent, at most two waived | 27 killed, 7 proved equivalent with eqy from reset, none waived, in 3.5 CPU minutes with 2 parallel jobs | `make mutants` (proofs by `python3 dv/mutants/equiv.py MNN`) |
+| Line and branch coverage of `rtl/`, every test that `make ci` runs, merged | 90 % each | 96.2 % of lines, 95.9 % of branches, no exclusions (under `make ci`, where the unit testbenches run on the simulator only) | `make coverage` in `make ci` |
+| Top-level cover points of `doc/test_plan.rst` | every point hit | 59 of 59 (38 of release 1.0, 21 of the histograms) | `make coverage` in `make ci` |
+| Proofs (formal/README.rst) | every job decided | 23 of 23 pass: 10 unbounded, 13 bounded at 8 to 808 cycles (two of them cover checks) | `make formal` |
+| Mutants, 34 deliberate one-line test bugs | every row killed or proved equivalent, at most two waived | 27 killed, 7 proved equivalent with eqy from reset, none waived; 3.0 CPU minutes in `.ci/run` | `make mutants` (proofs by `python3 dv/mutants/equiv.py MNN`) |
 | Whole top, worst setup slack at the slow corner, ideal clock | 0 ps or more | +42.2 ps in kl_dma's write manager (1,114,300 cells, 255,242 registers, 483 macros, 224,957 um²), no endpoint below zero, and +10 ps by the estimate of the layout | `make synth` |
 | Units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | all 21 units met, the least margin kl_layer_back +32.2, kl_dma +36.0, kl_layer_jobs +64.4 and kl_layer_front +79.4 ps, the rest +164.3 ps or more (kl_hist +623.7 ps) | `make synth-<unit>` (run by `make pnr`) |
 | Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | 21 units, kl_hist included: every net routed, no DRC violation, delays on every port and no negative slack in all, with input delays against a virtual clock that has each unit's clock tree latency; the least margins +291.2 ps setup at WC (kl_layer_jobs) and +4.2 ps hold at BC (kl_dma), kl_layer_mem +382.7 and +27.9 ps, kl_hist +793.7 and +12.5 ps; 17,436 hold buffers in all (125 in kl_hist), against 401,647 in the other 20 with input delays against the ideal clock | `make pnr PNR_UNIT=<unit>`, `make pnr-report` |
 | Routed netlists against their RTL | equivalent | all 21 equivalent | `make pnr-equiv PNR_UNIT=<unit>`, `make pnr-report` |
 | Synthesized top in the simulator: one n192_r12 decode, and reset from X | decode equal to the model, every control output known after reset | both pass on the netlist of the release RTL (the decode in about 16 minutes, 11 control outputs known after reset) | `make gate-sim`, `make gate-reset` |
-| `.ci/run` on a clean clone | about an hour on 2 cores | not run since each test runs once under `make ci`. Lint, test, elab and coverage took 37.4 CPU minutes and formal 13.7 (Building and testing), where test alone took 36.5 and coverage about 100 before. The last whole run before that change took 215 CPU minutes in 55 minutes on 8 cores | `make lint`, `make test`, `make elab`, `make coverage`, `make formal` with `CI_SPLIT=1` |
+| `.ci/run` on a clean clone with an empty HOME | about an hour on 2 cores, under about 100 CPU minutes | exit 0 in 822 s on this 8-core machine with nothing else running, 53.9 minutes of CPU time (user and system of every child), so about half an hour on 2 cores by estimate (not run on 2 cores) | `.ci/run` |
 
 ## Known issues
 
