@@ -146,7 +146,7 @@ figures.
 | Decoder core, n384_r56 (Z = 16, row weight 12) at 6 iterations | none given | 5,728 cycles per frame (CNP input floor 4,608) | `make test` (kl_decoder rate testbench) |
 | CNP input rate for rows of weight 12 | one row every 192 cycles | one every 192 cycles | `make test` (kl_cnp `test_kl_cnp_weight12_every_192`) |
 | Top level, n192_r12 at 6 iterations, back-to-back stream, 200-cycle memory read latency, load and unload overlapped | 3,600 cycles per frame | 2,266 cycles per frame (about 114 Mb/s at 450 MHz) | `make test-slow` (top-level `ThroughputTest`) |
-| Acceptance, 200 frames across the four test codes and four Eb/N0 points each | output bits, iteration counts and syndrome weights equal to the model's | all 200 equal; the 300-descriptor mixed traffic run also equal, 301 of 301 jobs | `make test-slow` (top-level `AcceptanceTest`, `MixedTrafficLongTest`) |
+| Acceptance, 200 frames across the four test codes and four Eb/N0 points each | output bits, iteration counts and syndrome weights equal to the model's | all 200 equal; the 300-descriptor mixed traffic run also equal, 301 of 301 jobs, and the long histogram traffic run 123 of 123 jobs with every bin equal (all 17 slow tests pass on this RTL) | `make test-slow` (top-level `AcceptanceTest`, `MixedTrafficLongTest`) |
 | Fixed-point model against the float FFT-domain sum-product, n192_r12, FER 1e-2, 2,000 frames a point, 30 iterations | within 0.25 dB | 0.148 dB (1.898 against 1.750 dB, offset 3), from an earlier run on the same model | `make accuracy` |
 | HARQ, n192_r12, 300 model frames at 1.5 dB per version | combined at least as good as either version | 300 combined, 209 and 215 alone, from an earlier run on the same model | `make accuracy` |
 | Line and branch coverage of `rtl/`, every test that `make ci` runs, merged | 90 % each | 96.2 % of lines, 95.9 % of branches, no exclusions (under `make ci`, where the unit testbenches run on the simulator only) | `make coverage` in `make ci` |
@@ -157,7 +157,7 @@ figures.
 | Units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | all 21 units met, the least margin kl_layer_back +32.2, kl_dma +36.0, kl_layer_jobs +64.4 and kl_layer_front +79.4 ps, the rest +164.3 ps or more (kl_hist +623.7 ps) | `make synth-<unit>` (run by `make pnr`) |
 | Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | 21 units, kl_hist included: every net routed, no DRC violation, delays on every port and no negative slack in all, with input delays against a virtual clock that has each unit's clock tree latency; the least margins +291.2 ps setup at WC (kl_layer_jobs) and +4.2 ps hold at BC (kl_dma), kl_layer_mem +382.7 and +27.9 ps, kl_hist +793.7 and +12.5 ps; 17,436 hold buffers in all (125 in kl_hist), against 401,647 in the other 20 with input delays against the ideal clock | `make pnr PNR_UNIT=<unit>`, `make pnr-report` |
 | Routed netlists against their RTL | equivalent | all 21 equivalent | `make pnr-equiv PNR_UNIT=<unit>`, `make pnr-report` |
-| Synthesized top in the simulator: one n192_r12 decode, and reset from X | decode equal to the model, every control output known after reset | both pass on the netlist of the release RTL (the decode in about 16 minutes, 11 control outputs known after reset) | `make gate-sim`, `make gate-reset` |
+| Synthesized top in the simulator: one n192_r12 decode, and reset from X | decode equal to the model, every control output known after reset | both pass on the netlist of this RTL (the decode in 13.5 minutes, 11 control outputs known for 48 cycles after reset) | `make gate-sim`, `make gate-reset` |
 | `.ci/run` on a clean clone with an empty HOME | about an hour on 2 cores, under about 100 CPU minutes | exit 0 in 822 s on this 8-core machine with nothing else running, 53.9 minutes of CPU time (user and system of every child), so about half an hour on 2 cores by estimate (not run on 2 cores) | `.ci/run` |
 
 ## Known issues
