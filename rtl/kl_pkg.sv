@@ -14,6 +14,7 @@ package kl_pkg;
     int unsigned max_nb;
     int unsigned max_mb;
     int unsigned max_n;
+    int unsigned max_col_weight;
     int unsigned min_row_weight;
     int unsigned max_row_weight;
     int unsigned codes;
@@ -49,6 +50,7 @@ package kl_pkg;
     max_nb:         24,
     max_mb:         12,
     max_n:          384,
+    max_col_weight: 3,
     min_row_weight: 3,
     max_row_weight: 12,
     codes:          16,
@@ -89,7 +91,8 @@ package kl_pkg;
   localparam int unsigned MAX_MB = KL_CFG.max_mb;
   localparam int unsigned MAX_N = KL_CFG.max_n;
   localparam int unsigned MAX_K = 5 * MAX_N / 6;
-  localparam int unsigned MAX_ENTRIES = 2 * MAX_NB;
+  localparam int unsigned MAX_COL_WEIGHT = KL_CFG.max_col_weight;
+  localparam int unsigned MAX_ENTRIES = MAX_COL_WEIGHT * MAX_NB;
   localparam int unsigned MAX_RW = KL_CFG.max_row_weight;
   localparam int unsigned CODES = KL_CFG.codes;
   localparam int unsigned HARQ_SLOTS = KL_CFG.harq_slots;
@@ -178,11 +181,28 @@ package kl_pkg;
     kl_sym_t               coef;
   } kl_entry_t;
 
+  // Message half of an edge: A in the column's lowest block row, B in the next, C in a third
+  typedef enum logic [1:0] {
+    KL_HALF_A = 2'd0,
+    KL_HALF_B = 2'd1,
+    KL_HALF_C = 2'd2
+  } kl_half_t;
+
+  // Computed by the commit for every entry. other_lo and other_hi are the block rows of the
+  // column's other entries, lower row first; a weight-2 column has other_hi equal to other_lo.
+  typedef struct packed {
+    kl_half_t            half;
+    logic                three;
+    logic [ROW_BITS-1:0] other_lo;
+    logic [ROW_BITS-1:0] other_hi;
+  } kl_entry_link_t;
+
   typedef struct packed {
     logic                                 valid;
     logic [$clog2(MAX_Z+1)-1:0]           z;
     logic [COL_BITS:0]                    nb;
     logic [ROW_BITS:0]                    mb;
+    logic [ENTRY_BITS:0]                  entries;
     logic [SYM_IDX_BITS-1:0]              punct;
     logic [SYM_IDX_BITS-1:0]              shorten;
     logic [3:0][BUF_BITS-1:0]             k0;
@@ -200,7 +220,8 @@ package kl_pkg;
   } kl_entry_req_t;
 
   typedef struct packed {
-    kl_entry_t entry;
+    kl_entry_t      entry;
+    kl_entry_link_t link;
   } kl_entry_rsp_t;
 
   // Completion status, as written into the completion record
