@@ -86,7 +86,7 @@ what was written unless a note says otherwise.
 =========  ===============  ====  =======================  ===================================================
 Offset     Name             Type  Reset                    Fields
 =========  ===============  ====  =======================  ===================================================
-0x000      ID               RO    0x4B4C0101               [31:16] 0x4B4C, [15:8] major 1, [7:0] minor 1
+0x000      ID               RO    0x4B4C0102               [31:16] 0x4B4C, [15:8] major 1, [7:0] minor 2
 0x004      STATUS           RO    0x00000003               [0] IDLE, [1] HIST_BUSY
 0x008      DEF_ITER         RW    10                       [4:0] default iteration limit
 0x00C      CNP_OFFSET       RW    see below                [7:0] offset of the missing cost
@@ -107,6 +107,7 @@ Offset     Name             Type  Reset                    Fields
 0x050      CODE_K0_23       RW    0                        [11:0] k0[2], [27:16] k0[3]
 0x054      CODE_CTRL        WO    --                       [0] COMMIT, [1] INVALIDATE
 0x058      CODE_STATUS      RO    0                        [0] VALID, [1] BUSY, [7:4] REASON
+0x05C      CODE_COUNT       RW    0                        [6:0] number of base entries, 0 for 2 nb
 0x100+4e   CODE_ENTRY[e]    RW    0                        [3:0] row, [12:8] column, [21:16] shift,
                                                            [29:24] coefficient (e = 0 to 47)
 0x200+32r  RING_BASE_LO[r]  RW    0                        [31:5] ring base address bits 31:5
@@ -121,6 +122,8 @@ Offset     Name             Type  Reset                    Fields
 0x28C      CPL_HEAD         RO    0                        [14:0] producer index, advanced by the block
 0x290      CPL_TAIL         RW    0                        [14:0] consumer index, written by software
 0x294      CPL_CTRL         RW    0                        [0] ENABLE
+0x300+     CODE_ENTRY[e]    RW    0                        as above (e = 48 to 71)
+4(e-48)
 0x800+     HIST[c][b]       RO    0                        [31:0] counter of bin b of code c
 128c+4b                                                    (c = 0 to 15, b = 0 to 31)
 =========  ===============  ====  =======================  ===================================================
@@ -175,36 +178,58 @@ Code table
 ~~~~~~~~~~
 
 The code table has 16 entries. Software selects one with CODE_SEL, writes its
-dimensions, rate-matching parameters and its ``2 * nb`` base entries ordered by
-row and then column, and writes CODE_CTRL.COMMIT. CODE_DIM, CODE_RM,
-CODE_K0_* and CODE_ENTRY read and write the selected code. While the selected
-code is valid these writes are ignored.
+dimensions, rate-matching parameters, its number of base entries and the base
+entries themselves ordered by row and then column, and writes
+CODE_CTRL.COMMIT. CODE_DIM, CODE_RM, CODE_K0_*, CODE_COUNT and CODE_ENTRY read
+and write the selected code. While the selected code is valid these writes are
+ignored.
+
+Every information column has 2 or 3 entries, each in its own block row, and a
+code can mix the two weights. Every parity column has exactly its two entries
+of the block dual-diagonal pattern. A code therefore has ``2 * nb`` to
+``3 * nb - mb`` base entries, and the table holds up to 72 per code.
+CODE_COUNT gives the number, and the commit reads entries 0 to CODE_COUNT - 1.
+A CODE_COUNT of 0 stands for ``2 * nb``, so software written for codes of
+column weight 2 does not need to write it. Entries 0 to 47 are at 0x100 and
+entries 48 to 71 at 0x300, because the ring registers sit in between.
+
+For example, a code with Z = 32, nb = 6 and mb = 3 whose three information
+columns all have weight 3 has 9 + 6 = 15 entries. Software writes 15 to
+CODE_COUNT and the entries to CODE_ENTRY[0] to CODE_ENTRY[14]. A weight-3 column
+changes nothing else for software. Descriptors, buffers, rate matching and
+completion records work as for any other code.
 
 The commit runs a sequential check of the code and sets CODE_STATUS.BUSY
 while it runs (at most a few hundred cycles). It then either marks the code
-valid with REASON 0 or leaves it invalid with the first failing reason below.
-The commit also computes the encoder's row weights and closing value (design
-document, section "Codes").
+valid with REASON 0 or leaves it invalid with the lowest-numbered failing
+reason below. The commit also computes the encoder's row weights and closing
+value and, for every entry, which message half it uses and the block rows of
+the other entries in its column (design document, section "Codes").
 
 ======  =============  =========================================================
 Reason  Name           Refused when
 ======  =============  =========================================================
 1       DIMENSIONS     Z is not 16, 32, 48 or 64, mb < 2, mb >= nb, nb > 24,
-                       mb > 12, N > 384, or the rate (nb - mb) / nb is outside
-                       1/3 to 5/6
+                       mb > 12, N > 384, the rate (nb - mb) / nb is outside
+                       1/3 to 5/6, or the number of entries is over 72
 2       ORDER          the entries are not in non-decreasing (row, column)
                        order, or a row >= mb or a column >= nb
-3       SAME_ROW       the two entries of a column share a block row
-4       COLUMN_WEIGHT  a column does not have exactly two entries
+3       SAME_ROW       two entries of one column share a block row
+4       COLUMN_WEIGHT  an information column has fewer than 2 or more than 3
+                       entries
 5       ROW_WEIGHT     a row weight is outside 3 to 12
 6       ENTRY          a coefficient is 0 or a shift is >= Z
-7       PARITY         the parity part is not block dual-diagonal with wrap, or
-                       a parity shift is not 0
+7       PARITY         a parity column does not have exactly its two entries of
+                       the block dual-diagonal pattern with wrap, or a parity
+                       shift is not 0
 8       SINGULAR       the closing value D is 0
 9       RATE_MATCH     P + S >= K, or some k0[r] >= L
 10      BUSY           COMMIT was written while the code is valid or a commit
                        is running
 ======  =============  =========================================================
+
+Note that a parity column of weight 1 or 3 is refused with PARITY, not
+COLUMN_WEIGHT, and an empty information column with COLUMN_WEIGHT.
 
 A valid code cannot be rewritten. CODE_CTRL.INVALIDATE clears CODE_VALID at
 once, so descriptors read after the write complete with BAD_CODE. The entry

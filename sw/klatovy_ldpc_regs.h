@@ -26,7 +26,11 @@
 #define KL_CODE_K0_23       0x050u
 #define KL_CODE_CTRL        0x054u
 #define KL_CODE_STATUS      0x058u
-#define KL_CODE_ENTRY(e)    (0x100u + 4u * (uint32_t)(e))
+#define KL_CODE_COUNT       0x05Cu
+/* Entries 0 to 47 sit below the ring registers and 48 to 71 above them */
+#define KL_CODE_ENTRY(e)                                  \
+  ((uint32_t)(e) < 48u ? 0x100u + 4u * (uint32_t)(e)     \
+                       : 0x300u + 4u * ((uint32_t)(e) - 48u))
 #define KL_RING_BASE_LO(r)  (0x200u + 0x20u * (uint32_t)(r))
 #define KL_RING_BASE_HI(r)  (0x204u + 0x20u * (uint32_t)(r))
 #define KL_RING_SIZE(r)     (0x208u + 0x20u * (uint32_t)(r))
@@ -45,7 +49,7 @@
 #define KL_RINGS            4u
 #define KL_CODES            16u
 #define KL_HARQ_SLOTS       32u
-#define KL_CODE_ENTRIES     48u
+#define KL_CODE_ENTRIES     72u
 #define KL_MAX_ITER         30u
 #define KL_MAX_E            9216u
 #define KL_DESC_BYTES       32u
@@ -53,7 +57,7 @@
 #define KL_HIST_BINS        32u
 
 /* ID */
-#define KL_ID_VALUE         0x4B4C0101u
+#define KL_ID_VALUE         0x4B4C0102u
 #define KL_ID_MAGIC_SHIFT   16u
 #define KL_ID_MAGIC_MASK    0xFFFF0000u
 #define KL_ID_MAJOR_SHIFT   8u
@@ -123,6 +127,9 @@
 #define KL_CODE_K0_LO_MASK    0x00000FFFu
 #define KL_CODE_K0_HI_SHIFT   16u
 #define KL_CODE_K0_HI_MASK    0x0FFF0000u
+
+/* CODE_COUNT, 0 stands for 2 nb */
+#define KL_CODE_COUNT_MASK    0x0000007Fu
 
 /* CODE_CTRL */
 #define KL_CODE_CTRL_COMMIT      0x00000001u
