@@ -1,7 +1,8 @@
-// Hard decisions of 16 lanes. Each beat adds the costs that both stored
-// messages give to four symbols to their intrinsic costs, unsaturated, and
-// keeps the lowest of the four. A running minimum over the 16 beats gives the
-// decision, the lower symbol winning ties because the beats come in symbol order.
+// Hard decisions of 16 lanes. Each beat adds the costs that the new message
+// and the column's other one or two messages give to four symbols to their
+// intrinsic costs, unsaturated, and keeps the lowest of the four. A running
+// minimum over the 16 beats gives the decision, the lower symbol winning ties
+// because the beats come in symbol order.
 module kl_vnu_dec
   import kl_pkg::*;
 #(
@@ -14,6 +15,8 @@ module kl_vnu_dec
     input  kl_msg_t        [LANES-1:0] in_new,
     input  kl_msg_t        [LANES-1:0] in_other,
     input  logic           [LANES-1:0] in_uniform,
+    input  kl_msg_t        [LANES-1:0] in_other2,
+    input  logic           [LANES-1:0] in_uniform2,
     input  logic           [LANES-1:0] in_shorten,
     input  kl_cost_t                   in_offset,
     output kl_lane_ctl_t               out_ctl,
@@ -71,6 +74,7 @@ module kl_vnu_dec
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     kl_cost_t [3:0] new_cost;
     kl_cost_t [3:0] other_cost;
+    kl_cost_t [3:0] other2_cost;
     post_t [3:0] post_q;
     post_t [1:0] pair_min_q;
     logic [1:0] pair_index_q;
@@ -107,10 +111,23 @@ module kl_vnu_dec
         .out_cost  (other_cost)
     );
 
+    kl_vnu_lookup #(
+        .Cfg(Cfg)
+    ) u_other2 (
+        .clk       (clk),
+        .load      (load),
+        .in_msg    (in_other2[lane]),
+        .in_uniform(in_uniform2[lane]),
+        .first     (first),
+        .beat      (stage_ctl[1].beat),
+        .offset    (offset),
+        .out_cost  (other2_cost)
+    );
+
     // a-posteriori costs
     always_ff @(posedge clk) begin
       for (int j = 0; j < 4; j++) begin
-        post_q[j] <= post_t'(cost[lane][j]) + post_t'(new_cost[j]) + post_t'(other_cost[j]);
+        post_q[j] <= post_t'(cost[lane][j]) + post_t'(new_cost[j]) + post_t'(other_cost[j]) + post_t'(other2_cost[j]);
       end
     end
 
@@ -166,6 +183,10 @@ module kl_vnu_dec
     assert property (@(posedge clk) disable iff (!rst_n)
         load && !in_uniform[lane] |-> in_other[lane].found != '0 && in_other[lane].found <= FOUND_BITS'(MSG_LEN))
     else $error("kl_vnu_dec: lane %0d: found count of the other message out of range", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        load && !in_uniform2[lane] |-> in_other2[lane].found != '0 && in_other2[lane].found <= FOUND_BITS'(MSG_LEN))
+    else $error("kl_vnu_dec: lane %0d: found count of the second other message out of range", lane);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

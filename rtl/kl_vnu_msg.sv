@@ -1,8 +1,9 @@
-// Variable-to-check messages of 16 lanes. Each beat adds the other edge's
-// message costs to four intrinsic costs, sorts the four, and merges them into
-// the lane's running list of the 16 best. The list of a VN is complete seven
-// cycles after its last beat and then leaves one pair per cycle through an
-// output shift register, so the next VN's merges start at once.
+// Variable-to-check messages of 16 lanes. Each beat adds the costs that the
+// column's other one or two messages give to four symbols to their intrinsic
+// costs, saturates once, sorts the four and merges them into the lane's running
+// list of the 16 best. The list of a VN is complete seven cycles after its last
+// beat and then leaves one pair per cycle through an output shift register, so
+// the next VN's merges start at once.
 module kl_vnu_msg
   import kl_pkg::*;
 #(
@@ -14,6 +15,8 @@ module kl_vnu_msg
     input  kl_lane_costs_t             in_cost,
     input  kl_msg_t        [LANES-1:0] in_other,
     input  logic           [LANES-1:0] in_uniform,
+    input  kl_msg_t        [LANES-1:0] in_other2,
+    input  logic           [LANES-1:0] in_uniform2,
     input  logic           [LANES-1:0] in_shorten,
     input  kl_cost_t                   in_offset,
     output kl_lane_ctl_t               out_ctl,
@@ -22,7 +25,7 @@ module kl_vnu_msg
 
   localparam int unsigned Latency = VNU_MSG_LATENCY;
   localparam int unsigned MergeStage = 6;
-  localparam int unsigned SumBits = COST_BITS + 1;
+  localparam int unsigned SumBits = COST_BITS + 2;
 
   kl_lane_ctl_t [Latency:1] stage_ctl;
   logic load;
@@ -66,6 +69,7 @@ module kl_vnu_msg
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     kl_cost_t [3:0] other_cost;
+    kl_cost_t [3:0] other2_cost;
     kl_cost_t [3:0] sum_q;
     kl_cost_t [3:0] sorted_cost;
     logic [3:0][1:0] sorted_index;
@@ -83,11 +87,24 @@ module kl_vnu_msg
         .out_cost  (other_cost)
     );
 
+    kl_vnu_lookup #(
+        .Cfg(Cfg)
+    ) u_other2 (
+        .clk       (clk),
+        .load      (load),
+        .in_msg    (in_other2[lane]),
+        .in_uniform(in_uniform2[lane]),
+        .first     (first),
+        .beat      (stage_ctl[1].beat),
+        .offset    (offset),
+        .out_cost  (other2_cost)
+    );
+
     // saturated candidate costs
     always_ff @(posedge clk) begin
       for (int j = 0; j < 4; j++) begin
         logic [SumBits-1:0] sum;
-        sum = SumBits'(cost[lane][j]) + SumBits'(other_cost[j]);
+        sum = SumBits'(cost[lane][j]) + SumBits'(other_cost[j]) + SumBits'(other2_cost[j]);
         sum_q[j] <= sum > SumBits'(COST_MAX) ? kl_cost_t'(COST_MAX) : kl_cost_t'(sum);
       end
     end
@@ -123,6 +140,10 @@ module kl_vnu_msg
     assert property (@(posedge clk) disable iff (!rst_n)
         load && !in_uniform[lane] |-> in_other[lane].found != '0 && in_other[lane].found <= FOUND_BITS'(MSG_LEN))
     else $error("kl_vnu_msg: lane %0d: found count out of range", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        load && !in_uniform2[lane] |-> in_other2[lane].found != '0 && in_other2[lane].found <= FOUND_BITS'(MSG_LEN))
+    else $error("kl_vnu_msg: lane %0d: found count of the second message out of range", lane);
 
     assert property (@(posedge clk) disable iff (!rst_n)
         out_ctl.valid && out_ctl.beat == '0 |-> out_pair[lane].cost == '0)

@@ -21,6 +21,7 @@ MSG_LATENCY = 24
 DEC_LATENCY = 24
 PAIR_BITS = 14
 MSG_BITS = N_M * PAIR_BITS + 5
+COST_MAX = 255
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
@@ -138,16 +139,90 @@ def dec_slot(rng, icost=None, uniform=None, shorten=None, offset=None, found=Non
     return slot
 
 
+def with_second(rng, slot, uniform2=None, found=None, high=False):
+    """Adds the column's second other message to a slot, as for a column of weight 3."""
+    parts = [(high_message if high else stored_message)(rng, slot["offset"], found) for _ in range(LANES)]
+    slot["sym2"] = np.array([part[0] for part in parts])
+    slot["cost2"] = np.array([part[1] for part in parts])
+    slot["found2"] = np.array([part[2] for part in parts])
+    slot["uniform2"] = np.array([rng.random() < 0.2 for _ in range(LANES)]) if uniform2 is None else uniform2
+    return slot
+
+
+def high_message(rng, offset, found=None):
+    """A stored message whose entries after the first are all expensive."""
+    if found is None:
+        found = rng.randrange(1, 17)
+    real = rng.sample(range(Q), found)
+    costs = sorted([0] + [rng.randrange(150, 256) for _ in range(found - 1)])
+    fillers = [symbol for symbol in range(Q) if symbol not in real][: N_M - found]
+    cost = np.array(costs + [0] * (N_M - found))
+    cost[found:] = ems.missing_cost(cost, found, offset)
+    return np.array(real + fillers), cost, found
+
+
+def weight3(slot):
+    return "sym2" in slot
+
+
+def priced(sym, cost, found, uniform, offset):
+    """Cost of every symbol under a stored message, (16, 64)."""
+    table = np.zeros((LANES, Q), dtype=np.int64)
+    for lane in range(LANES):
+        if uniform[lane]:
+            continue
+        missing = min(COST_MAX, int(cost[lane][found[lane] - 1]) + offset)
+        table[lane, :] = missing
+        for entry in range(found[lane]):
+            table[lane, sym[lane][entry]] = cost[lane][entry]
+    return table
+
+
+def three_term_message(slot):
+    """c(a) = min(255, I(a) + R1(a) + R2(a)), the 16 best by (cost, symbol), normalized."""
+    total = np.asarray(slot["icost"], dtype=np.int64)
+    total = total + priced(slot["sym"], slot["cost"], slot["found"], slot["uniform"], slot["offset"])
+    total = total + priced(slot["sym2"], slot["cost2"], slot["found2"], slot["uniform2"], slot["offset"])
+    total = np.minimum(total, COST_MAX)
+    sym = np.zeros((LANES, N_M), dtype=np.int64)
+    cost = np.zeros((LANES, N_M), dtype=np.int64)
+    for lane in range(LANES):
+        if slot["shorten"][lane]:
+            sym[lane] = np.arange(N_M)
+            cost[lane] = [0] + [COST_MAX] * (N_M - 1)
+            continue
+        order = sorted(range(Q), key=lambda symbol: (total[lane][symbol], symbol))[:N_M]
+        sym[lane] = order
+        cost[lane] = total[lane][order] - total[lane][order[0]]
+    return sym, cost
+
+
+def four_term_decision(slot):
+    """argmin of I + R_new + R_other1 + R_other2 without saturation, the lower symbol on ties."""
+    never = np.zeros(LANES, dtype=bool)
+    total = np.asarray(slot["icost"], dtype=np.int64)
+    total = total + priced(slot["new_sym"], slot["new_cost"], slot["new_found"], never, slot["offset"])
+    total = total + priced(slot["sym"], slot["cost"], slot["found"], slot["uniform"], slot["offset"])
+    total = total + priced(slot["sym2"], slot["cost2"], slot["found2"], slot["uniform2"], slot["offset"])
+    return [0 if slot["shorten"][lane] else int(np.argmin(total[lane])) for lane in range(LANES)]
+
+
 def expected_message(slot):
     sym, cost, found = ems.vn_message(
         slot["icost"], slot["sym"], slot["cost"], slot["found"], slot["uniform"], slot["shorten"], slot["offset"]
     )
     assert (found == N_M).all()
-    return sym, cost
+    if not weight3(slot):
+        return sym, cost
+    # lanes whose second message is absent must give what a column of weight 2 gives
+    sym3, cost3 = three_term_message(slot)
+    alone = slot["uniform2"]
+    assert np.array_equal(sym3[alone], sym[alone]) and np.array_equal(cost3[alone], cost[alone])
+    return sym3, cost3
 
 
 def expected_decision(slot):
-    return ems.decision(
+    decided = ems.decision(
         slot["icost"],
         slot["new_sym"],
         slot["new_cost"],
@@ -160,6 +235,12 @@ def expected_decision(slot):
         slot["shorten"],
         slot["offset"],
     )
+    if not weight3(slot):
+        return decided
+    decided3 = np.array(four_term_decision(slot))
+    alone = slot["uniform2"]
+    assert np.array_equal(decided3[alone], decided[alone])
+    return decided3
 
 
 # driver
@@ -169,8 +250,10 @@ async def start(dut):
     cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
     dut.rst_n.value = 0
     for name in (
-        "msg_in_ctl", "msg_in_cost", "msg_in_other", "msg_in_uniform", "msg_in_shorten", "msg_in_offset",
-        "dec_in_ctl", "dec_in_cost", "dec_in_new", "dec_in_other", "dec_in_uniform", "dec_in_shorten", "dec_in_offset",
+        "msg_in_ctl", "msg_in_cost", "msg_in_other", "msg_in_uniform", "msg_in_other2", "msg_in_uniform2",
+        "msg_in_shorten", "msg_in_offset",
+        "dec_in_ctl", "dec_in_cost", "dec_in_new", "dec_in_other", "dec_in_uniform", "dec_in_other2",
+        "dec_in_uniform2", "dec_in_shorten", "dec_in_offset",
     ):
         getattr(dut, name).value = 0
     for _ in range(3):
@@ -191,7 +274,19 @@ def noise(rng, bits):
     return rng.getrandbits(bits)
 
 
-def drive_msg(dut, slots, step, rng):
+def drive_second(port, flags, slot, side):
+    """Drives the second other message of beat 0. A slot of a weight-2 column leaves it
+    absent, with noise on the message, drawn from a generator of its own so that the
+    stimulus of the other ports does not depend on it."""
+    if weight3(slot):
+        port.value = pack_msgs(slot["sym2"], slot["cost2"], slot["found2"])
+        flags.value = pack_bits(slot["uniform2"])
+    else:
+        port.value = noise(side, LANES * MSG_BITS)
+        flags.value = (1 << LANES) - 1
+
+
+def drive_msg(dut, slots, step, rng, side):
     if step is None:
         ctl = pack_ctl(0, rng.randrange(BEATS), rng.randrange(16), rng.randrange(16), rng.randrange(16))
         dut.msg_in_ctl.value = ctl
@@ -207,8 +302,11 @@ def drive_msg(dut, slots, step, rng):
         dut.msg_in_uniform.value = pack_bits(slot["uniform"])
         dut.msg_in_shorten.value = pack_bits(slot["shorten"])
         dut.msg_in_offset.value = slot["offset"]
+        drive_second(dut.msg_in_other2, dut.msg_in_uniform2, slot, side)
     elif beat == 1:
         # the beat-0 inputs are only sampled on beat 0
+        dut.msg_in_other2.value = noise(side, LANES * MSG_BITS)
+        dut.msg_in_uniform2.value = noise(side, LANES)
         dut.msg_in_other.value = noise(rng, LANES * MSG_BITS)
         dut.msg_in_uniform.value = noise(rng, LANES)
         dut.msg_in_shorten.value = noise(rng, LANES)
@@ -216,7 +314,7 @@ def drive_msg(dut, slots, step, rng):
     return ctl
 
 
-def drive_dec(dut, slots, step, rng):
+def drive_dec(dut, slots, step, rng, side):
     if step is None:
         ctl = pack_ctl(0, rng.randrange(BEATS), rng.randrange(16), rng.randrange(16), rng.randrange(16))
         dut.dec_in_ctl.value = ctl
@@ -233,7 +331,10 @@ def drive_dec(dut, slots, step, rng):
         dut.dec_in_uniform.value = pack_bits(slot["uniform"])
         dut.dec_in_shorten.value = pack_bits(slot["shorten"])
         dut.dec_in_offset.value = slot["offset"]
+        drive_second(dut.dec_in_other2, dut.dec_in_uniform2, slot, side)
     elif beat == 1:
+        dut.dec_in_other2.value = noise(side, LANES * MSG_BITS)
+        dut.dec_in_uniform2.value = noise(side, LANES)
         dut.dec_in_new.value = noise(rng, LANES * MSG_BITS)
         dut.dec_in_other.value = noise(rng, LANES * MSG_BITS)
         dut.dec_in_uniform.value = noise(rng, LANES)
@@ -253,6 +354,7 @@ async def run_slots(dut, rng, msg_slots=(), dec_slots=(), gap_chance=0.0):
     dec_out = [None for _ in dec_slots]
     msg_index = -1
     dec_index = -1
+    side = random.Random(seed() * 7919 + len(msg_slots) + 1000 * len(dec_slots))
     for cycle in range(cycles):
         await FallingEdge(dut.clk)
 
@@ -270,9 +372,9 @@ async def run_slots(dut, rng, msg_slots=(), dec_slots=(), gap_chance=0.0):
 
         # inputs of this cycle
         step = msg_steps[cycle] if cycle < len(msg_steps) else None
-        msg_driven.append(drive_msg(dut, msg_slots, step, rng))
+        msg_driven.append(drive_msg(dut, msg_slots, step, rng, side))
         step = dec_steps[cycle] if cycle < len(dec_steps) else None
-        dec_driven.append(drive_dec(dut, dec_slots, step, rng))
+        dec_driven.append(drive_dec(dut, dec_slots, step, rng, side))
 
     # control words, delayed exactly
     for cycle in range(MSG_LATENCY, cycles):
@@ -287,15 +389,18 @@ async def run_slots(dut, rng, msg_slots=(), dec_slots=(), gap_chance=0.0):
         for lane in range(LANES):
             got_sym = [msg_out[index][beat][0][lane] for beat in range(BEATS)]
             got_cost = [msg_out[index][beat][1][lane] for beat in range(BEATS)]
+            second = (
+                f" uniform2 {slot['uniform2'][lane]} found2 {slot['found2'][lane]}" if weight3(slot) else ""
+            )
             assert got_sym == sym[lane].tolist() and got_cost == cost[lane].tolist(), (
                 f"message {index} lane {lane}: uniform {slot['uniform'][lane]} shorten {slot['shorten'][lane]} "
-                f"offset {slot['offset']} found {slot['found'][lane]}\n"
+                f"offset {slot['offset']} found {slot['found'][lane]}{second}\n"
                 f"  got      {list(zip(got_sym, got_cost))}\n  expected {list(zip(sym[lane].tolist(), cost[lane].tolist()))}"
             )
     for index, slot in enumerate(dec_slots):
         expected = expected_decision(slot)
         assert dec_out[index] == expected.tolist(), (
-            f"decision {index}: got {dec_out[index]}, expected {expected.tolist()}"
+            f"decision {index}{' (weight 3)' if weight3(slot) else ''}: got {dec_out[index]}, expected {expected.tolist()}"
         )
     return len(msg_slots), len(dec_slots)
 
@@ -398,6 +503,148 @@ async def ties(dut):
         slot["new_cost"] = np.zeros((LANES, N_M), dtype=np.int64)
         slot["new_found"] = np.full(LANES, N_M)
         dec.append(slot)
+    await run_slots(dut, rng, msg, dec)
+
+
+# columns of weight 3
+
+
+def every_pair_of_flags(rng):
+    """Per lane uniform and uniform2, each of the four combinations on four lanes, shuffled."""
+    combos = [(first, second) for first in (False, True) for second in (False, True)] * (LANES // 4)
+    rng.shuffle(combos)
+    return np.array([combo[0] for combo in combos]), np.array([combo[1] for combo in combos])
+
+
+@cocotb.test(timeout_time=12000 * CLK_NS, timeout_unit="ns")
+async def random_weight3(dut):
+    rng = random.Random(seed() + 10)
+    await start(dut)
+    msg = [with_second(rng, msg_slot(rng)) for _ in range(150)]
+    dec = [with_second(rng, dec_slot(rng)) for _ in range(150)]
+    await run_slots(dut, rng, msg, dec, gap_chance=0.3)
+
+
+@cocotb.test(timeout_time=6000 * CLK_NS, timeout_unit="ns")
+async def mixed_weights_back_to_back(dut):
+    """Weight-2 and weight-3 slots in random order with no gap, so every slot meets the
+    previous one's second message still in the pipeline."""
+    rng = random.Random(seed() + 11)
+    await start(dut)
+    msg = [with_second(rng, msg_slot(rng)) if rng.random() < 0.5 else msg_slot(rng) for _ in range(200)]
+    dec = [with_second(rng, dec_slot(rng)) if rng.random() < 0.5 else dec_slot(rng) for _ in range(200)]
+    await run_slots(dut, rng, msg, dec)
+
+
+@cocotb.test(timeout_time=3000 * CLK_NS, timeout_unit="ns")
+async def uniform_combinations(dut):
+    """Either, both or neither of the other messages uniform, each combination on four
+    lanes of every slot, with offsets that make a wrongly priced uniform message visible."""
+    rng = random.Random(seed() + 12)
+    await start(dut)
+    no = np.zeros(LANES, dtype=bool)
+    msg = []
+    dec = []
+    for offset in (0, 40, 200, 255) * 4:
+        uniform, uniform2 = every_pair_of_flags(rng)
+        msg.append(with_second(rng, msg_slot(rng, intrinsic_costs(rng, "weak"), uniform, no, offset), uniform2))
+        uniform, uniform2 = every_pair_of_flags(rng)
+        dec.append(with_second(rng, dec_slot(rng, intrinsic_costs(rng, "weak"), uniform, no, offset), uniform2))
+    await run_slots(dut, rng, msg, dec)
+
+
+@cocotb.test(timeout_time=3000 * CLK_NS, timeout_unit="ns")
+async def missing_symbols_weight3(dut):
+    """Short lists in both other messages, so most symbols take a missing cost from each."""
+    rng = random.Random(seed() + 13)
+    await start(dut)
+    no = np.zeros(LANES, dtype=bool)
+    msg = []
+    dec = []
+    for found, found2 in ((1, 1), (1, 16), (16, 1), (2, 3), (5, 8), (15, 4), (3, None), (None, 2)):
+        for offset in (0, 17, 255):
+            msg.append(with_second(rng, msg_slot(rng, uniform=no, shorten=no, offset=offset, found=found), no, found2))
+            dec.append(with_second(rng, dec_slot(rng, uniform=no, shorten=no, offset=offset, found=found), no, found2))
+    await run_slots(dut, rng, msg, dec)
+
+
+@cocotb.test(timeout_time=3000 * CLK_NS, timeout_unit="ns")
+async def saturation_weight3(dut):
+    """Three terms that pass 255 only together, and up to 765 before the message path
+    saturates, and four-term decision sums up to 1020, which must not wrap."""
+    rng = random.Random(seed() + 14)
+    await start(dut)
+    no = np.zeros(LANES, dtype=bool)
+    flat255 = np.full((LANES, Q), 255)
+    msg = []
+    dec = []
+    for _ in range(6):
+        icost = np.array([[rng.randrange(60, 256) for _ in range(Q)] for _ in range(LANES)])
+        offset = rng.choice((80, 150, 255))
+        slot = msg_slot(rng, icost=icost, uniform=no, shorten=no, offset=offset)
+        msg.append(with_second(rng, slot, no, high=True))
+        slot = dec_slot(rng, icost=icost, uniform=no, shorten=no, offset=offset)
+        dec.append(with_second(rng, slot, no, high=True))
+    for offset in (255, 200):
+        msg.append(with_second(rng, msg_slot(rng, icost=flat255, uniform=no, shorten=no, offset=offset), no, high=True))
+        dec.append(with_second(rng, dec_slot(rng, icost=flat255, uniform=no, shorten=no, offset=offset), no, high=True))
+    # 85 + 85 + 85 sits exactly on 255 and 86 + 85 + 85 one above
+    for third in (85, 86):
+        icost = np.array([[rng.choice((third, 255)) for _ in range(Q)] for _ in range(LANES)])
+        slot = msg_slot(rng, icost=icost, uniform=no, shorten=no, offset=85, found=1)
+        msg.append(with_second(rng, slot, no, found=1))
+    # the new message's own high list, so that every term of the decision is large
+    for _ in range(4):
+        slot = dec_slot(rng, icost=flat255, uniform=no, shorten=no, offset=255)
+        parts = [high_message(rng, 255) for _ in range(LANES)]
+        slot["new_sym"] = np.array([part[0] for part in parts])
+        slot["new_cost"] = np.array([part[1] for part in parts])
+        slot["new_found"] = np.array([part[2] for part in parts])
+        dec.append(with_second(rng, slot, no, high=True))
+    await run_slots(dut, rng, msg, dec)
+
+
+@cocotb.test(timeout_time=2000 * CLK_NS, timeout_unit="ns")
+async def ties_weight3(dut):
+    """Equal sums over many symbols: the lower symbol must win in both paths."""
+    rng = random.Random(seed() + 15)
+    await start(dut)
+    no = np.zeros(LANES, dtype=bool)
+    yes = np.ones(LANES, dtype=bool)
+    flat0 = np.zeros((LANES, Q), dtype=np.int64)
+    msg = []
+    dec = []
+    for offset in (0, 1, 9):
+        # every list at cost 0 with no offset ties every symbol the lists share
+        slot = with_second(rng, msg_slot(rng, icost=flat0, uniform=no, shorten=no, offset=offset), no)
+        slot["cost"] = np.zeros((LANES, N_M), dtype=np.int64)
+        slot["cost2"] = np.zeros((LANES, N_M), dtype=np.int64)
+        slot["found"] = np.full(LANES, N_M)
+        slot["found2"] = np.full(LANES, N_M)
+        msg.append(slot)
+        slot = with_second(rng, dec_slot(rng, icost=flat0, uniform=no, shorten=no, offset=offset), no)
+        for name in ("cost", "cost2", "new_cost"):
+            slot[name] = np.zeros((LANES, N_M), dtype=np.int64)
+        for name in ("found", "found2", "new_found"):
+            slot[name] = np.full(LANES, N_M)
+        dec.append(slot)
+    small = np.array([[rng.choice((3, 4)) for _ in range(Q)] for _ in range(LANES)])
+    msg.append(with_second(rng, msg_slot(rng, icost=small, uniform=no, shorten=no, offset=1), no, found=16))
+    dec.append(with_second(rng, dec_slot(rng, icost=small, uniform=yes, shorten=no, offset=1), yes))
+    dec.append(with_second(rng, dec_slot(rng, icost=small, uniform=no, shorten=no, offset=1), no, found=16))
+    await run_slots(dut, rng, msg, dec)
+
+
+@cocotb.test(timeout_time=2000 * CLK_NS, timeout_unit="ns")
+async def shortened_weight3(dut):
+    rng = random.Random(seed() + 16)
+    await start(dut)
+    yes = np.ones(LANES, dtype=bool)
+    alternate = np.array([lane % 2 == 1 for lane in range(LANES)])
+    msg = [with_second(rng, msg_slot(rng, shorten=yes)) for _ in range(4)]
+    msg += [with_second(rng, msg_slot(rng, shorten=alternate)) for _ in range(4)]
+    dec = [with_second(rng, dec_slot(rng, shorten=yes)) for _ in range(4)]
+    dec += [with_second(rng, dec_slot(rng, shorten=~alternate)) for _ in range(4)]
     await run_slots(dut, rng, msg, dec)
 
 
