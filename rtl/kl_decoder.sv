@@ -41,6 +41,8 @@ module kl_decoder
   kl_lane_costs_t msg_cost;
   kl_msg_t [LANES-1:0] msg_other;
   logic [LANES-1:0] msg_uniform;
+  kl_msg_t [LANES-1:0] msg_other2;
+  logic [LANES-1:0] msg_uniform2;
   logic [LANES-1:0] msg_shorten;
   kl_cost_t msg_offset;
   kl_lane_ctl_t vn_ctl;
@@ -71,6 +73,8 @@ module kl_decoder
   kl_msg_t [LANES-1:0] dec_new;
   kl_msg_t [LANES-1:0] dec_other;
   logic [LANES-1:0] dec_uniform;
+  kl_msg_t [LANES-1:0] dec_other2;
+  logic [LANES-1:0] dec_uniform2;
   logic [LANES-1:0] dec_shorten;
   kl_cost_t dec_offset;
   kl_lane_ctl_t dec_ctl;
@@ -108,6 +112,8 @@ module kl_decoder
       .msg_intr_llr     (msg_intr_llr),
       .msg_other        (msg_other),
       .msg_uniform      (msg_uniform),
+      .msg_other2       (msg_other2),
+      .msg_uniform2     (msg_uniform2),
       .msg_shorten      (msg_shorten),
       .msg_offset       (msg_offset),
       .mul_coef         (mul_coef),
@@ -130,6 +136,8 @@ module kl_decoder
       .dec_new          (dec_new),
       .dec_other        (dec_other),
       .dec_uniform      (dec_uniform),
+      .dec_other2       (dec_other2),
+      .dec_uniform2     (dec_uniform2),
       .dec_shorten      (dec_shorten),
       .dec_offset       (dec_offset),
       .dec_ctl          (dec_ctl),
@@ -167,6 +175,8 @@ module kl_decoder
       .msg_in_cost   (msg_cost),
       .msg_in_other  (msg_other),
       .msg_in_uniform(msg_uniform),
+      .msg_in_other2 (msg_other2),
+      .msg_in_uniform2(msg_uniform2),
       .msg_in_shorten(msg_shorten),
       .msg_in_offset (msg_offset),
       .msg_out_ctl   (vn_ctl),
@@ -176,6 +186,8 @@ module kl_decoder
       .dec_in_new    (dec_new),
       .dec_in_other  (dec_other),
       .dec_in_uniform(dec_uniform),
+      .dec_in_other2 (dec_other2),
+      .dec_in_uniform2(dec_uniform2),
       .dec_in_shorten(dec_shorten),
       .dec_in_offset (dec_offset),
       .dec_out_ctl   (dec_ctl),

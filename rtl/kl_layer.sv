@@ -39,6 +39,8 @@ module kl_layer
     output kl_vn_llr_t     [  LANES-1:0] msg_intr_llr,
     output kl_msg_t        [  LANES-1:0] msg_other,
     output logic           [  LANES-1:0] msg_uniform,
+    output kl_msg_t        [  LANES-1:0] msg_other2,
+    output logic           [  LANES-1:0] msg_uniform2,
     output logic           [  LANES-1:0] msg_shorten,
     output kl_cost_t                     msg_offset,
     output kl_sym_t                      mul_coef,
@@ -61,6 +63,8 @@ module kl_layer
     output kl_msg_t        [  LANES-1:0] dec_new,
     output kl_msg_t        [  LANES-1:0] dec_other,
     output logic           [  LANES-1:0] dec_uniform,
+    output kl_msg_t        [  LANES-1:0] dec_other2,
+    output logic           [  LANES-1:0] dec_uniform2,
     output logic           [  LANES-1:0] dec_shorten,
     output kl_cost_t                     dec_offset,
     input  kl_lane_ctl_t                 dec_ctl,
@@ -125,22 +129,28 @@ module kl_layer
   kl_bank_addr_t fe_llr_addr;
   kl_vn_llr_t [LANES-1:0] fe_llr_data;
   logic fe_msg_en;
+  logic fe_msg_en2;
   kl_dslot_t fe_msg_slot;
-  logic fe_msg_half;
+  kl_half_t fe_msg_half;
+  kl_half_t fe_msg_half2;
   kl_bank_addr_t fe_msg_addr;
   kl_msg_t [LANES-1:0] fe_msg_data;
+  kl_msg_t [LANES-1:0] fe_msg_data2;
   logic be_llr_en;
   logic [CTX_BITS-1:0] be_llr_ctx;
   kl_bank_addr_t be_llr_addr;
   kl_vn_llr_t [LANES-1:0] be_llr_data;
   logic be_msg_en;
+  logic be_msg_en2;
   kl_dslot_t be_msg_slot;
-  logic be_msg_half;
+  kl_half_t be_msg_half;
+  kl_half_t be_msg_half2;
   kl_bank_addr_t be_msg_addr;
   kl_msg_t [LANES-1:0] be_msg_data;
+  kl_msg_t [LANES-1:0] be_msg_data2;
   logic wr_msg_en;
   kl_dslot_t wr_msg_slot;
-  logic wr_msg_half;
+  kl_half_t wr_msg_half;
   kl_bank_addr_t wr_msg_addr;
   kl_msg_t [LANES-1:0] wr_msg_data;
   logic dec_wr_en;
@@ -150,11 +160,15 @@ module kl_layer
 
   // checks
   logic chk_fe_read;
+  logic chk_fe_read2;
   kl_dslot_t chk_fe_slot;
   logic [ROW_BITS-1:0] chk_fe_layer;
+  logic [ROW_BITS-1:0] chk_fe_layer2;
   logic chk_be_read;
+  logic chk_be_read2;
   kl_dslot_t chk_be_slot;
   logic [ROW_BITS-1:0] chk_be_layer;
+  logic [ROW_BITS-1:0] chk_be_layer2;
   kl_dslot_t chk_msg_slot;
   logic [ROW_BITS-1:0] chk_msg_layer;
 
@@ -223,11 +237,15 @@ module kl_layer
       .syn_weight   (syn_weight),
       .syn_reading  (syn_reading),
       .chk_fe_read  (chk_fe_read),
+      .chk_fe_read2 (chk_fe_read2),
       .chk_fe_slot  (chk_fe_slot),
       .chk_fe_layer (chk_fe_layer),
+      .chk_fe_layer2(chk_fe_layer2),
       .chk_be_read  (chk_be_read),
+      .chk_be_read2 (chk_be_read2),
       .chk_be_slot  (chk_be_slot),
       .chk_be_layer (chk_be_layer),
+      .chk_be_layer2(chk_be_layer2),
       .chk_msg_write(wr_msg_en),
       .chk_msg_slot (chk_msg_slot),
       .chk_msg_layer(chk_msg_layer),
@@ -253,22 +271,29 @@ module kl_layer
       .llr_ctx    (fe_llr_ctx),
       .llr_addr   (fe_llr_addr),
       .llr_data   (fe_llr_data),
-      .msg_en     (fe_msg_en),
-      .msg_slot   (fe_msg_slot),
-      .msg_half   (fe_msg_half),
-      .msg_addr   (fe_msg_addr),
-      .msg_data   (fe_msg_data),
-      .intr_ctl   (msg_intr_ctl),
-      .intr_llr   (msg_intr_llr),
-      .vnu_other  (msg_other),
-      .vnu_uniform(msg_uniform),
-      .vnu_shorten(msg_shorten),
-      .vnu_offset (msg_offset),
-      .mul_coef   (mul_coef),
-      .cnp_offset (cnp_offset),
-      .chk_read   (chk_fe_read),
-      .chk_slot   (chk_fe_slot),
-      .chk_layer  (chk_fe_layer)
+      .msg_en      (fe_msg_en),
+      .msg_en2     (fe_msg_en2),
+      .msg_slot    (fe_msg_slot),
+      .msg_half    (fe_msg_half),
+      .msg_half2   (fe_msg_half2),
+      .msg_addr    (fe_msg_addr),
+      .msg_data    (fe_msg_data),
+      .msg_data2   (fe_msg_data2),
+      .intr_ctl    (msg_intr_ctl),
+      .intr_llr    (msg_intr_llr),
+      .vnu_other   (msg_other),
+      .vnu_uniform (msg_uniform),
+      .vnu_other2  (msg_other2),
+      .vnu_uniform2(msg_uniform2),
+      .vnu_shorten (msg_shorten),
+      .vnu_offset  (msg_offset),
+      .mul_coef    (mul_coef),
+      .cnp_offset  (cnp_offset),
+      .chk_read    (chk_fe_read),
+      .chk_read2   (chk_fe_read2),
+      .chk_slot    (chk_fe_slot),
+      .chk_layer   (chk_fe_layer),
+      .chk_layer2  (chk_fe_layer2)
   );
 
   kl_layer_back #(
@@ -304,15 +329,20 @@ module kl_layer
       .llr_addr       (be_llr_addr),
       .llr_data       (be_llr_data),
       .msg_en         (be_msg_en),
+      .msg_en2        (be_msg_en2),
       .msg_slot       (be_msg_slot),
       .msg_half       (be_msg_half),
+      .msg_half2      (be_msg_half2),
       .msg_addr       (be_msg_addr),
       .msg_data       (be_msg_data),
+      .msg_data2      (be_msg_data2),
       .intr_ctl       (dec_intr_ctl),
       .intr_llr       (dec_intr_llr),
       .vnu_new        (dec_new),
       .vnu_other      (dec_other),
       .vnu_uniform    (dec_uniform),
+      .vnu_other2     (dec_other2),
+      .vnu_uniform2   (dec_uniform2),
       .vnu_shorten    (dec_shorten),
       .vnu_offset     (dec_offset),
       .dec_ctl        (dec_ctl),
@@ -322,8 +352,10 @@ module kl_layer
       .dec_wr_addr    (dec_wr_addr),
       .dec_wr_data    (dec_wr_data),
       .chk_read       (chk_be_read),
+      .chk_read2      (chk_be_read2),
       .chk_read_slot  (chk_be_slot),
       .chk_read_layer (chk_be_layer),
+      .chk_read_layer2(chk_be_layer2),
       .chk_write_slot (chk_msg_slot),
       .chk_write_layer(chk_msg_layer)
   );
@@ -344,15 +376,21 @@ module kl_layer
       .be_llr_addr (be_llr_addr),
       .be_llr_data (be_llr_data),
       .fe_msg_en   (fe_msg_en),
+      .fe_msg_en2  (fe_msg_en2),
       .fe_msg_slot (fe_msg_slot),
       .fe_msg_half (fe_msg_half),
+      .fe_msg_half2(fe_msg_half2),
       .fe_msg_addr (fe_msg_addr),
       .fe_msg_data (fe_msg_data),
+      .fe_msg_data2(fe_msg_data2),
       .be_msg_en   (be_msg_en),
+      .be_msg_en2  (be_msg_en2),
       .be_msg_slot (be_msg_slot),
       .be_msg_half (be_msg_half),
+      .be_msg_half2(be_msg_half2),
       .be_msg_addr (be_msg_addr),
       .be_msg_data (be_msg_data),
+      .be_msg_data2(be_msg_data2),
       .wr_msg_en   (wr_msg_en),
       .wr_msg_slot (wr_msg_slot),
       .wr_msg_half (wr_msg_half),
@@ -450,7 +488,7 @@ module kl_layer
               kl_sym_t sum;
               sum = '0;
               for (int edge_index = 0; edge_index < int'(cfg.row_weight[layer]); edge_index++) begin
-                /* verilator lint_off UNUSEDSIGNAL */  // the other row is not needed here
+                /* verilator lint_off UNUSEDSIGNAL */  // the column links are not needed here
                 kl_link_t link;
                 /* verilator lint_on UNUSEDSIGNAL */
                 int unsigned position;

@@ -1,7 +1,7 @@
 // Writeback of the decoder passes. Each edge leaving the CNP is divided by its
 // coefficient, gathered into a whole message per lane and written to its half through
-// the rotation. For an edge in the column's upper row the decision path then reads the
-// LLRs and the lower row's message of the same VNs and writes the VNU's decisions. As in
+// the rotation. For the column's last edge in layer order the decision path then reads
+// the LLRs and the other one or two halves of the same VNs and writes the VNU's decisions. As in
 // the front end, each edge's registers are keyed on its beat 0 and live for 16 cycles.
 module kl_layer_back
   import kl_pkg::*;
@@ -33,7 +33,7 @@ module kl_layer_back
     input  kl_found_t      [        LANES-1:0]             quot_found,
     output logic                                           wr_en,
     output kl_dslot_t                                      wr_slot,
-    output logic                                           wr_half,
+    output kl_half_t                                       wr_half,
     output kl_bank_addr_t                                  wr_addr,
     output kl_msg_t        [        LANES-1:0]             wr_data,
     output logic                                           llr_en,
@@ -41,15 +41,20 @@ module kl_layer_back
     output kl_bank_addr_t                                  llr_addr,
     input  kl_vn_llr_t     [        LANES-1:0]             llr_data,
     output logic                                           msg_en,
+    output logic                                           msg_en2,
     output kl_dslot_t                                      msg_slot,
-    output logic                                           msg_half,
+    output kl_half_t                                       msg_half,
+    output kl_half_t                                       msg_half2,
     output kl_bank_addr_t                                  msg_addr,
     input  kl_msg_t        [        LANES-1:0]             msg_data,
+    input  kl_msg_t        [        LANES-1:0]             msg_data2,
     output kl_lane_ctl_t                                   intr_ctl,
     output kl_vn_llr_t     [        LANES-1:0]             intr_llr,
     output kl_msg_t        [        LANES-1:0]             vnu_new,
     output kl_msg_t        [        LANES-1:0]             vnu_other,
     output logic           [        LANES-1:0]             vnu_uniform,
+    output kl_msg_t        [        LANES-1:0]             vnu_other2,
+    output logic           [        LANES-1:0]             vnu_uniform2,
     output logic           [        LANES-1:0]             vnu_shorten,
     output kl_cost_t                                       vnu_offset,
     /* verilator lint_off UNUSEDSIGNAL */  // a decision is one beat, only valid and tag are used
@@ -61,8 +66,10 @@ module kl_layer_back
     output kl_bank_addr_t                                  dec_wr_addr,
     output kl_sym_t        [        LANES-1:0]             dec_wr_data,
     output logic                                           chk_read,
+    output logic                                           chk_read2,
     output kl_dslot_t                                      chk_read_slot,
     output logic           [     ROW_BITS-1:0]             chk_read_layer,
+    output logic           [     ROW_BITS-1:0]             chk_read_layer2,
     output kl_dslot_t                                      chk_write_slot,
     output logic           [     ROW_BITS-1:0]             chk_write_layer
 );
@@ -94,6 +101,7 @@ module kl_layer_back
     kl_bank_addr_t        addr;
     logic [LANES-1:0]     shorten;
     logic                 uniform;
+    logic                 uniform2;
     logic [CTX_BITS-1:0]  ctx;
     kl_cost_t             offset;
   } place_t;
@@ -112,6 +120,8 @@ module kl_layer_back
   logic [RW_BITS-1:0] pass_edge_q;
   logic [RW_BITS-1:0] pass_dc_q;
   edge_t edge_q;
+  logic [Z_BITS-1:0] z_q;
+  logic [Q_BITS-1:0] q_q;
   edge_t write_edge_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the decision write needs only part of the edge
   edge_t dec_edge_q;
@@ -128,8 +138,10 @@ module kl_layer_back
   kl_found_t [LANES-1:0] gather_found_q;
   kl_msg_t [LANES-1:0] new_q;
   logic msg_read_q;
+  logic msg_read2_q;
   kl_vn_llr_t [LANES-1:0] llr_lanes;
   kl_msg_t [LANES-1:0] msg_lanes;
+  kl_msg_t [LANES-1:0] msg2_lanes;
   kl_sym_t [LANES-1:0] dec_banks;
   kl_lane_ctl_t dec_ctl_q;
   logic [BEAT_BITS-1:0] dec_beat_q;
@@ -176,6 +188,8 @@ module kl_layer_back
       edge_q.tag      <= pass_q.tag;
       edge_q.edge_idx <= pass_edge_q;
       edge_q.dc       <= pass_dc_q;
+      z_q             <= slot_cfg[pass_q.slot].z;
+      q_q             <= slot_cfg[pass_q.slot].q;
     end
   end
 
@@ -185,6 +199,7 @@ module kl_layer_back
   assign div_coef = edge_q.link.coef;
 
   // bank words and lane flags
+  // Z and Z/16 are taken with the edge, to keep the slot select off the bank word path
   assign cfg = slot_cfg[edge_q.slot];
 
   kl_layer_index #(
@@ -195,8 +210,8 @@ module kl_layer_back
       .col     (edge_q.link.col),
       .pass    (edge_q.pass),
       .shift   (edge_q.link.shift),
-      .z       (cfg.z),
-      .q       (cfg.q),
+      .z       (z_q),
+      .q       (q_q),
       .k       (cfg.k),
       .info    (cfg.info),
       .rotation(place.rotation),
@@ -204,8 +219,11 @@ module kl_layer_back
       .shorten (place.shorten)
   );
 
-  assign place.uniform = {1'b0, edge_q.link.other} >= (ROW_BITS + 1)'(MAX_MB) ||
-      !processed[edge_q.slot][edge_q.link.other];
+  assign place.uniform = {1'b0, edge_q.link.other_lo} >= (ROW_BITS + 1)'(MAX_MB) ||
+      !processed[edge_q.slot][edge_q.link.other_lo];
+  assign place.uniform2 = !edge_q.link.three ||
+      {1'b0, edge_q.link.other_hi} >= (ROW_BITS + 1)'(MAX_MB) ||
+      !processed[edge_q.slot][edge_q.link.other_hi];
   assign place.ctx = cfg.ctx;
   assign place.offset = cfg.offset;
 
@@ -254,7 +272,7 @@ module kl_layer_back
 
   assign wr_en = at[AtWrite] && live[write_edge_q.tag];
   assign wr_slot = write_edge_q.slot;
-  assign wr_half = write_edge_q.link.upper;
+  assign wr_half = write_edge_q.link.half;
   assign wr_addr = write_place_q.addr;
 
   // decision path reads
@@ -272,10 +290,12 @@ module kl_layer_back
       .out     (llr_lanes)
   );
 
-  assign msg_en   = at[AtMsgRead] && write_edge_q.link.upper && live[write_edge_q.tag];
-  assign msg_slot = write_edge_q.slot;
-  assign msg_half = 1'b0;
-  assign msg_addr = write_place_q.addr;
+  assign msg_en    = at[AtMsgRead] && write_edge_q.link.upper && live[write_edge_q.tag];
+  assign msg_en2   = msg_en && write_edge_q.link.three;
+  assign msg_slot  = write_edge_q.slot;
+  assign msg_half  = kl_other_lo_half(write_edge_q.link.half);
+  assign msg_half2 = kl_other_hi_half(write_edge_q.link.half);
+  assign msg_addr  = write_place_q.addr;
 
   kl_layer_rot #(
       .Cfg    (Cfg),
@@ -315,17 +335,34 @@ module kl_layer_back
     intr_ctl.beat = dec_beat_q;
   end
 
+  kl_layer_rot #(
+      .Cfg    (Cfg),
+      .Width  (MSG_BITS),
+      .ToBanks(1'b0)
+  ) u_msg2_rot (
+      .rotation(write_place_q.rotation),
+      .in      (msg_data2),
+      .out     (msg2_lanes)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) msg_read_q <= 1'b0;
-    else msg_read_q <= msg_en;
+    if (!rst_n) begin
+      msg_read_q  <= 1'b0;
+      msg_read2_q <= 1'b0;
+    end else begin
+      msg_read_q  <= msg_en;
+      msg_read2_q <= msg_en2;
+    end
   end
 
   // A killed pass reads nothing, so its stale word goes on as uniform
   always_ff @(posedge clk) begin
     if (at[AtLlrData]) intr_llr <= llr_lanes;
     if (at[AtMsgData]) begin
-      vnu_other   <= msg_lanes;
-      vnu_uniform <= {LANES{write_place_q.uniform || !msg_read_q}};
+      vnu_other    <= msg_lanes;
+      vnu_uniform  <= {LANES{write_place_q.uniform || !msg_read_q}};
+      vnu_other2   <= msg2_lanes;
+      vnu_uniform2 <= {LANES{write_place_q.uniform2 || !msg_read2_q}};
       vnu_shorten <= write_place_q.shorten;
       vnu_offset  <= write_place_q.offset;
     end
@@ -359,8 +396,10 @@ module kl_layer_back
   end
 
   assign chk_read        = msg_en;
+  assign chk_read2       = msg_en2;
   assign chk_read_slot   = write_edge_q.slot;
-  assign chk_read_layer  = write_edge_q.link.other;
+  assign chk_read_layer  = write_edge_q.link.other_lo;
+  assign chk_read_layer2 = write_edge_q.link.other_hi;
   assign chk_write_slot  = write_edge_q.slot;
   assign chk_write_layer = write_edge_q.layer;
 

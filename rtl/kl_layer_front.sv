@@ -1,6 +1,6 @@
 // Front end of the decoder passes. For every edge slot of an issued pass it looks up the
-// base entry, reads the 16 VNs' LLRs and the other edge's messages through the rotation,
-// and starts the message path with one control word per beat. Every step is keyed on the
+// base entry, reads the 16 VNs' LLRs and the messages of the column's one or two other
+// edges through the rotation, and starts the message path with one control word per beat. Every step is keyed on the
 // edge slot's beat 0, so an edge's registers are reloaded only 16 cycles later.
 module kl_layer_front
   import kl_pkg::*;
@@ -23,21 +23,28 @@ module kl_layer_front
     output kl_bank_addr_t                              llr_addr,
     input  kl_vn_llr_t    [     LANES-1:0]             llr_data,
     output logic                                       msg_en,
+    output logic                                       msg_en2,
     output kl_dslot_t                                  msg_slot,
-    output logic                                       msg_half,
+    output kl_half_t                                   msg_half,
+    output kl_half_t                                   msg_half2,
     output kl_bank_addr_t                              msg_addr,
     input  kl_msg_t       [     LANES-1:0]             msg_data,
+    input  kl_msg_t       [     LANES-1:0]             msg_data2,
     output kl_lane_ctl_t                               intr_ctl,
     output kl_vn_llr_t    [     LANES-1:0]             intr_llr,
     output kl_msg_t       [     LANES-1:0]             vnu_other,
     output logic          [     LANES-1:0]             vnu_uniform,
+    output kl_msg_t       [     LANES-1:0]             vnu_other2,
+    output logic          [     LANES-1:0]             vnu_uniform2,
     output logic          [     LANES-1:0]             vnu_shorten,
     output kl_cost_t                                   vnu_offset,
     output kl_sym_t                                    mul_coef,
     output kl_cost_t                                   cnp_offset,
     output logic                                       chk_read,
+    output logic                                       chk_read2,
     output kl_dslot_t                                  chk_slot,
-    output logic          [  ROW_BITS-1:0]             chk_layer
+    output logic          [  ROW_BITS-1:0]             chk_layer,
+    output logic          [  ROW_BITS-1:0]             chk_layer2
 );
 
   localparam int unsigned Events = 32;
@@ -67,10 +74,14 @@ module kl_layer_front
   logic [Events-1:0] at;
 
   // edge state
+  /* verilator lint_off UNUSEDSIGNAL */  // the decision flag only matters to the writeback
   kl_link_t link_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   kl_dslot_t slot_q;
   logic [PASS_BITS-1:0] pass_index_q;
   logic [PASS_TAG_BITS-1:0] tag_q;
+  logic [Z_BITS-1:0] z_q;
+  logic [Q_BITS-1:0] q_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the front end uses only some fields of the slot
   kl_slot_cfg_t cfg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -82,17 +93,24 @@ module kl_layer_front
   kl_bank_addr_t addr_q;
   logic [LANES-1:0] shorten_q;
   logic other_done;
+  logic other2_done;
   logic uniform_q;
+  logic uniform2_q;
+  logic second_q;
   logic msg_read_q;
-  logic half_q;
+  logic msg_read2_q;
+  kl_half_t half_q;
+  kl_half_t half2_q;
   logic [CTX_BITS-1:0] ctx_q;
   kl_cost_t offset_q;
   logic [ROW_BITS-1:0] other_q;
+  logic [ROW_BITS-1:0] other2_q;
   kl_sym_t coef_hold_q;
   kl_cost_t offset_hold_q;
 
   kl_vn_llr_t [LANES-1:0] llr_lanes;
   kl_msg_t [LANES-1:0] msg_lanes;
+  kl_msg_t [LANES-1:0] msg2_lanes;
 
   // beat sequencer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -145,13 +163,19 @@ module kl_layer_front
       slot_q       <= pass_q.slot;
       pass_index_q <= pass_q.pass;
       tag_q        <= pass_q.tag;
+      z_q          <= slot_cfg[pass_q.slot].z;
+      q_q          <= slot_cfg[pass_q.slot].q;
     end
   end
 
   // bank words and lane flags
+  // Z and Z/16 are taken with the entry, because the bank word path from the slot's code
+  // through the wrap compare misses the clock.
   assign cfg = slot_cfg[slot_q];
-  assign other_done = {1'b0, link_q.other} < (ROW_BITS + 1)'(MAX_MB) &&
-      processed[slot_q][link_q.other];
+  assign other_done = {1'b0, link_q.other_lo} < (ROW_BITS + 1)'(MAX_MB) &&
+      processed[slot_q][link_q.other_lo];
+  assign other2_done = {1'b0, link_q.other_hi} < (ROW_BITS + 1)'(MAX_MB) &&
+      processed[slot_q][link_q.other_hi];
 
   kl_layer_index #(
       .Cfg         (Cfg),
@@ -161,8 +185,8 @@ module kl_layer_front
       .col     (link_q.col),
       .pass    (pass_index_q),
       .shift   (link_q.shift),
-      .z       (cfg.z),
-      .q       (cfg.q),
+      .z       (z_q),
+      .q       (q_q),
       .k       (cfg.k),
       .info    (cfg.info),
       .rotation(rotation),
@@ -175,10 +199,14 @@ module kl_layer_front
       rotation_q <= rotation;
       addr_q     <= addr;
       uniform_q  <= !other_done;
-      half_q     <= !link_q.upper;
+      uniform2_q <= !other2_done;
+      second_q   <= link_q.three;
+      half_q     <= kl_other_lo_half(link_q.half);
+      half2_q    <= kl_other_hi_half(link_q.half);
       ctx_q      <= cfg.ctx;
       offset_q   <= cfg.offset;
-      other_q    <= link_q.other;
+      other_q    <= link_q.other_lo;
+      other2_q   <= link_q.other_hi;
     end
     if (at[AtShorten]) shorten_q <= shorten;
   end
@@ -206,11 +234,14 @@ module kl_layer_front
 
   assign intr_ctl = ctl_q[CtlDelay-1];
 
-  // other edge's message
-  assign msg_en   = at[AtMsgRead] && live[tag_q];
-  assign msg_slot = slot_q;
-  assign msg_half = half_q;
-  assign msg_addr = addr_q;
+  // other edges' messages
+  // A weight-2 column reads one half, a weight-3 column two halves at the same word.
+  assign msg_en    = at[AtMsgRead] && live[tag_q];
+  assign msg_en2   = msg_en && second_q;
+  assign msg_slot  = slot_q;
+  assign msg_half  = half_q;
+  assign msg_half2 = half2_q;
+  assign msg_addr  = addr_q;
 
   kl_layer_rot #(
       .Cfg    (Cfg),
@@ -222,17 +253,35 @@ module kl_layer_front
       .out     (msg_lanes)
   );
 
+  kl_layer_rot #(
+      .Cfg    (Cfg),
+      .Width  (MSG_BITS),
+      .ToBanks(1'b0)
+  ) u_msg2_rot (
+      .rotation(rotation_q),
+      .in      (msg_data2),
+      .out     (msg2_lanes)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) msg_read_q <= 1'b0;
-    else msg_read_q <= msg_en;
+    if (!rst_n) begin
+      msg_read_q  <= 1'b0;
+      msg_read2_q <= 1'b0;
+    end else begin
+      msg_read_q  <= msg_en;
+      msg_read2_q <= msg_en2;
+    end
   end
 
   // A killed pass skips the read and the RAM still shows an older word, which may never
-  // have been written. We pass it on as uniform so that the VNU never sees it.
+  // have been written. We pass it on as uniform so that the VNU never sees it. A weight-2
+  // column reads no second message, so its second one is always uniform.
   always_ff @(posedge clk) begin
     if (at[AtMsgData]) begin
-      vnu_other   <= msg_lanes;
-      vnu_uniform <= {LANES{uniform_q || !msg_read_q}};
+      vnu_other    <= msg_lanes;
+      vnu_uniform  <= {LANES{uniform_q || !msg_read_q}};
+      vnu_other2   <= msg2_lanes;
+      vnu_uniform2 <= {LANES{uniform2_q || !msg_read2_q}};
       vnu_shorten <= shorten_q;
       vnu_offset  <= offset_q;
     end
@@ -248,9 +297,11 @@ module kl_layer_front
     if (at[AtOffset]) cnp_offset <= offset_hold_q;
   end
 
-  assign chk_read  = msg_en && !uniform_q;
-  assign chk_slot  = slot_q;
-  assign chk_layer = other_q;
+  assign chk_read   = msg_en && !uniform_q;
+  assign chk_read2  = msg_en2 && !uniform2_q;
+  assign chk_slot   = slot_q;
+  assign chk_layer  = other_q;
+  assign chk_layer2 = other2_q;
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset

@@ -1,7 +1,7 @@
-// Job intake of the decoder. A job takes the lowest free decoder slot, its code's
-// entries are read from the code table into the slot's own table, rows in order, and
-// the other block row of every column is noted beside each entry. The slot starts
-// decoding when its table is complete.
+// Job intake of the decoder. A job takes the lowest free decoder slot and its code's
+// entries are read from the code table into the slot's own table, rows in order, each
+// with the message half and other block rows that the commit worked out for it. The slot
+// starts decoding when its table is complete.
 module kl_layer_jobs
   import kl_pkg::*;
   import kl_layer_pkg::*;
@@ -61,13 +61,7 @@ module kl_layer_jobs
   /* verilator lint_off UNUSEDSIGNAL */  // the decoder needs only part of a code's fields
   kl_code_t code;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  logic [MAX_NB-1:0] seen_q;
-  logic [MAX_NB-1:0][ROW_BITS-1:0] first_row_q;
-  logic [MAX_NB-1:0][ENTRY_BITS-1:0] first_index_q;
-  logic seen;
-  logic [ROW_BITS-1:0] first_row;
-  logic [ENTRY_BITS-1:0] first_index;
+  kl_link_t arriving;
 
   kl_link_t table_q[DEC_SLOTS][MAX_ENTRIES];
 
@@ -97,7 +91,6 @@ module kl_layer_jobs
       received_q <= '0;
       walk_q     <= '0;
       walk_sum_q <= '0;
-      seen_q     <= '0;
     end else begin
       case (state_q)
         LOAD_IDLE: begin
@@ -105,20 +98,16 @@ module kl_layer_jobs
             state_q    <= LOAD_FETCH;
             slot_q     <= free_slot;
             code_q     <= dec_req.code;
-            entries_q  <= CountBits'({code.nb, 1'b0});
+            entries_q  <= CountBits'(code.entries);
             sent_q     <= '0;
             received_q <= '0;
             walk_q     <= '0;
             walk_sum_q <= '0;
-            seen_q     <= '0;
           end
         end
         default: begin
           if (entry_req_valid && entry_req_ready) sent_q <= sent_q + 1'b1;
-          if (entry_rsp_valid) begin
-            received_q <= received_q + 1'b1;
-            seen_q[entry_rsp.entry.col] <= 1'b1;
-          end
+          if (entry_rsp_valid) received_q <= received_q + 1'b1;
           if (!walk_done) begin
             walk_q <= walk_q + 1'b1;
             walk_sum_q <= walk_sum_q + ENTRY_BITS'(walk_weight);
@@ -157,7 +146,7 @@ module kl_layer_jobs
         slot_cfg[slot].nb <= code.nb;
         slot_cfg[slot].mb <= code.mb;
         slot_cfg[slot].row_weight <= code.row_weight;
-        slot_cfg[slot].e16 <= E16_BITS'(code.nb) * E16_BITS'(code.z >> (BEAT_BITS - 1));
+        slot_cfg[slot].e16 <= E16_BITS'(code.entries) * E16_BITS'(code.z >> BEAT_BITS);
         slot_cfg[slot].info <= SYM_IDX_BITS'(code.shorten);
       end
       if (state_q == LOAD_FETCH && slot_q == DSLOT_BITS'(slot)) begin
@@ -176,32 +165,23 @@ module kl_layer_jobs
     end
   end
 
-  // column state of the arriving entry
-  assign seen = {1'b0, entry_rsp.entry.col} < (COL_BITS + 1)'(MAX_NB) ?
-      seen_q[entry_rsp.entry.col] : 1'b0;
-  assign first_row = {1'b0, entry_rsp.entry.col} < (COL_BITS + 1)'(MAX_NB) ?
-      first_row_q[entry_rsp.entry.col] : '0;
-  assign first_index = {1'b0, entry_rsp.entry.col} < (COL_BITS + 1)'(MAX_NB) ?
-      first_index_q[entry_rsp.entry.col] : '0;
+  // entry table
+  // The column's last entry in layer order is its highest half, C in a weight-3 column.
+  always_comb begin
+    arriving.col      = entry_rsp.entry.col;
+    arriving.shift    = entry_rsp.entry.shift;
+    arriving.coef     = entry_rsp.entry.coef;
+    arriving.half     = entry_rsp.link.half;
+    arriving.three    = entry_rsp.link.three;
+    arriving.other_lo = entry_rsp.link.other_lo;
+    arriving.other_hi = entry_rsp.link.other_hi;
+    arriving.upper    = entry_rsp.link.three ? entry_rsp.link.half == KL_HALF_C :
+        entry_rsp.link.half == KL_HALF_B;
+  end
 
-  // entry table, with the other row of every column once both entries are in
   always_ff @(posedge clk) begin
     if (state_q == LOAD_FETCH && entry_rsp_valid) begin
-      kl_entry_t entry;
-      logic [ENTRY_BITS-1:0] index;
-      entry = entry_rsp.entry;
-      index = ENTRY_BITS'(received_q);
-      table_q[slot_q][index].col   <= entry.col;
-      table_q[slot_q][index].shift <= entry.shift;
-      table_q[slot_q][index].coef  <= entry.coef;
-      table_q[slot_q][index].upper <= seen;
-      table_q[slot_q][index].other <= first_row;
-      if (seen) begin
-        table_q[slot_q][first_index].other <= entry.row;
-      end else begin
-        first_row_q[entry.col]   <= entry.row;
-        first_index_q[entry.col] <= index;
-      end
+      table_q[slot_q][ENTRY_BITS'(received_q)] <= arriving;
     end
   end
 
@@ -245,9 +225,29 @@ module kl_layer_jobs
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == LOAD_FETCH && entry_rsp_valid && seen |->
-      first_row < entry_rsp.entry.row)
-  else $error("kl_layer_jobs: entries are not in row order");
+      entry_rsp_valid |-> entry_rsp.link.half != KL_HALF_C || entry_rsp.link.three)
+  else $error("kl_layer_jobs: entry in half C of a weight-2 column");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_rsp_valid |-> {1'b0, entry_rsp.link.other_lo} < (ROW_BITS + 1)'(MAX_MB) &&
+      {1'b0, entry_rsp.link.other_hi} < (ROW_BITS + 1)'(MAX_MB) &&
+      entry_rsp.link.other_lo != entry_rsp.entry.row &&
+      entry_rsp.link.other_hi != entry_rsp.entry.row &&
+      (entry_rsp.link.three ? entry_rsp.link.other_lo < entry_rsp.link.other_hi :
+       entry_rsp.link.other_lo == entry_rsp.link.other_hi))
+  else
+    $error(
+        "kl_layer_jobs: entry at row %0d, column %0d links to rows %0d and %0d",
+        entry_rsp.entry.row,
+        entry_rsp.entry.col,
+        entry_rsp.link.other_lo,
+        entry_rsp.link.other_hi
+    );
+
+  // the row weights add up to the code's entry count
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == LOAD_FETCH && walk_done |-> CountBits'(walk_sum_q) == entries_q)
+  else $error("kl_layer_jobs: row weights add up to %0d, the code has %0d entries", walk_sum_q, entries_q);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -18,18 +18,24 @@ module kl_layer_mem
     input  kl_bank_addr_t                            be_llr_addr,
     output kl_vn_llr_t    [    LANES-1:0]            be_llr_data,
     input  logic                                     fe_msg_en,
+    input  logic                                     fe_msg_en2,
     input  kl_dslot_t                                fe_msg_slot,
-    input  logic                                     fe_msg_half,
+    input  kl_half_t                                 fe_msg_half,
+    input  kl_half_t                                 fe_msg_half2,
     input  kl_bank_addr_t                            fe_msg_addr,
     output kl_msg_t       [    LANES-1:0]            fe_msg_data,
+    output kl_msg_t       [    LANES-1:0]            fe_msg_data2,
     input  logic                                     be_msg_en,
+    input  logic                                     be_msg_en2,
     input  kl_dslot_t                                be_msg_slot,
-    input  logic                                     be_msg_half,
+    input  kl_half_t                                 be_msg_half,
+    input  kl_half_t                                 be_msg_half2,
     input  kl_bank_addr_t                            be_msg_addr,
     output kl_msg_t       [    LANES-1:0]            be_msg_data,
+    output kl_msg_t       [    LANES-1:0]            be_msg_data2,
     input  logic                                     wr_msg_en,
     input  kl_dslot_t                                wr_msg_slot,
-    input  logic                                     wr_msg_half,
+    input  kl_half_t                                 wr_msg_half,
     input  kl_bank_addr_t                            wr_msg_addr,
     input  kl_msg_t       [    LANES-1:0]            wr_msg_data,
     input  logic                                     dec_wr_en,
@@ -41,7 +47,15 @@ module kl_layer_mem
     output kl_sym_t       [DEC_SLOTS-1:0][LANES-1:0] dec_rd_data
 );
 
-  localparam int unsigned Halves = 2;
+  typedef kl_msg_t [LANES-1:0] lanes_t;
+
+  function automatic lanes_t pick_half(kl_msg_t [HALVES-1:0][LANES-1:0] words, kl_half_t half);
+    case (half)
+      KL_HALF_B: return words[1];
+      KL_HALF_C: return words[2];
+      default:   return words[0];
+    endcase
+  endfunction
 
   kl_bank_addr_t ctx_wr_addr;
   logic [BEAT_BITS-1:0] ctx_wr_rotation;
@@ -49,10 +63,15 @@ module kl_layer_mem
   logic unused_index;
   logic [CTX_BITS-1:0] fe_llr_ctx_q;
   logic [CTX_BITS-1:0] be_llr_ctx_q;
-  logic fe_msg_half_q;
-  logic be_msg_half_q;
+  kl_half_t fe_msg_half_q;
+  kl_half_t fe_msg_half2_q;
+  kl_half_t be_msg_half_q;
+  kl_half_t be_msg_half2_q;
   kl_vn_llr_t [CONTEXTS-1:0][LANES-1:0] llr_rdata;
-  kl_msg_t [Halves-1:0][LANES-1:0] msg_rdata;
+  kl_msg_t [HALVES-1:0][LANES-1:0] msg_rdata;
+  logic [HALVES-1:0] fe_hits;
+  logic [HALVES-1:0] be_hits;
+  logic [HALVES-1:0] writes;
 
   // context write words
   kl_layer_index #(
@@ -77,7 +96,9 @@ module kl_layer_mem
     if (fe_llr_en) fe_llr_ctx_q <= fe_llr_ctx;
     if (be_llr_en) be_llr_ctx_q <= be_llr_ctx;
     if (fe_msg_en) fe_msg_half_q <= fe_msg_half;
+    if (fe_msg_en2) fe_msg_half2_q <= fe_msg_half2;
     if (be_msg_en) be_msg_half_q <= be_msg_half;
+    if (be_msg_en2) be_msg_half2_q <= be_msg_half2;
   end
 
   // LLR contexts
@@ -119,15 +140,22 @@ module kl_layer_mem
   assign fe_llr_data = {1'b0, fe_llr_ctx_q} < (CTX_BITS + 1)'(CONTEXTS) ? llr_rdata[fe_llr_ctx_q] : '0;
   assign be_llr_data = {1'b0, be_llr_ctx_q} < (CTX_BITS + 1)'(CONTEXTS) ? llr_rdata[be_llr_ctx_q] : '0;
 
-  // messages, half A and half B
-  for (genvar half = 0; half < Halves; half++) begin : g_half
+  // messages, halves A, B and C
+  // A front or back read takes one or two halves, never the same one twice, and all of them
+  // at one bank word.
+  for (genvar half = 0; half < HALVES; half++) begin : g_half
     logic fe_hit;
     logic be_hit;
     logic write;
 
-    assign fe_hit = fe_msg_en && fe_msg_half == 1'(half);
-    assign be_hit = be_msg_en && be_msg_half == 1'(half);
-    assign write  = wr_msg_en && wr_msg_half == 1'(half);
+    assign fe_hit = fe_msg_en && fe_msg_half == kl_half_t'(half) ||
+        fe_msg_en2 && fe_msg_half2 == kl_half_t'(half);
+    assign be_hit = be_msg_en && be_msg_half == kl_half_t'(half) ||
+        be_msg_en2 && be_msg_half2 == kl_half_t'(half);
+    assign write = wr_msg_en && wr_msg_half == kl_half_t'(half);
+    assign fe_hits[half] = fe_hit;
+    assign be_hits[half] = be_hit;
+    assign writes[half] = write;
 
     for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
       kl_dslot_t slot;
@@ -164,8 +192,10 @@ module kl_layer_mem
     end
   end
 
-  assign fe_msg_data = msg_rdata[fe_msg_half_q];
-  assign be_msg_data = msg_rdata[be_msg_half_q];
+  assign fe_msg_data  = pick_half(msg_rdata, fe_msg_half_q);
+  assign fe_msg_data2 = pick_half(msg_rdata, fe_msg_half2_q);
+  assign be_msg_data  = pick_half(msg_rdata, be_msg_half_q);
+  assign be_msg_data2 = pick_half(msg_rdata, be_msg_half2_q);
 
   // decisions
   for (genvar slot = 0; slot < DEC_SLOTS; slot++) begin : g_dec
@@ -198,23 +228,23 @@ module kl_layer_mem
       (!ctx_wr_valid || {1'b0, ctx_wr.ctx} < (CTX_BITS + 1)'(CONTEXTS)))
   else $error("kl_layer_mem: LLR context number past the last context");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {
-        fe_msg_en && fe_msg_half == 1'b0,
-        be_msg_en && be_msg_half == 1'b0,
-        wr_msg_en && wr_msg_half == 1'b0
-      }
-  ))
-  else $error("kl_layer_mem: two accesses to message half A in one cycle");
+  for (genvar half = 0; half < HALVES; half++) begin : g_half_check
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {fe_hits[half], be_hits[half], writes[half]}
+    ))
+    else $error("kl_layer_mem: two accesses to message half %0d in one cycle", half);
+  end
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {
-        fe_msg_en && fe_msg_half == 1'b1,
-        be_msg_en && be_msg_half == 1'b1,
-        wr_msg_en && wr_msg_half == 1'b1
-      }
-  ))
-  else $error("kl_layer_mem: two accesses to message half B in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!fe_msg_en2 || fe_msg_en && fe_msg_half2 != fe_msg_half) &&
+      (!be_msg_en2 || be_msg_en && be_msg_half2 != be_msg_half))
+  else $error("kl_layer_mem: second message read without the first or of the same half");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!fe_msg_en || fe_msg_half <= KL_HALF_C) && (!fe_msg_en2 || fe_msg_half2 <= KL_HALF_C) &&
+      (!be_msg_en || be_msg_half <= KL_HALF_C) && (!be_msg_en2 || be_msg_half2 <= KL_HALF_C) &&
+      (!wr_msg_en || wr_msg_half <= KL_HALF_C))
+  else $error("kl_layer_mem: message access to a half past C");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -9,6 +9,7 @@ package kl_layer_pkg;
   localparam int unsigned WORD_BITS = $clog2(VN_WORDS);
   localparam int unsigned MSG_WORDS = DEC_SLOTS * VN_WORDS;
   localparam int unsigned MSG_ADDR_BITS = $clog2(MSG_WORDS);
+  localparam int unsigned HALVES = MAX_COL_WEIGHT;
   localparam int unsigned PASS_BITS = $clog2(WORDS_PER_COL);
   localparam int unsigned Q_BITS = $clog2(WORDS_PER_COL + 1);
   localparam int unsigned DSLOT_BITS = $clog2(DEC_SLOTS);
@@ -44,12 +45,17 @@ package kl_layer_pkg;
   typedef logic [DSLOT_BITS-1:0] kl_dslot_t;
   typedef logic [MSG_ADDR_BITS-1:0] kl_msg_addr_t;
 
-  // Entry of a decoder slot's table, rows sorted, with the column's other block row
+  // Entry of a decoder slot's table, rows sorted, with its message half and the block rows
+  // of the column's other entries. upper marks the column's last entry in layer order,
+  // whose pass writes the decision.
   typedef struct packed {
     logic [COL_BITS-1:0]   col;
     logic [SHIFT_BITS-1:0] shift;
     kl_sym_t               coef;
-    logic [ROW_BITS-1:0]   other;
+    kl_half_t              half;
+    logic                  three;
+    logic [ROW_BITS-1:0]   other_lo;
+    logic [ROW_BITS-1:0]   other_hi;
     logic                  upper;
   } kl_link_t;
 
@@ -130,6 +136,16 @@ package kl_layer_pkg;
       table_out[dc] = dc >= KL_CFG.min_row_weight ? CD_BITS'(kl_cnp_out_start(dc, 0)) : '0;
     end
     return table_out;
+  endfunction
+
+  // Halves of the other entries of a column: the lower one is A unless the edge itself is
+  // A, the higher one is C unless the edge itself is C. A weight-2 column has no second.
+  function automatic kl_half_t kl_other_lo_half(kl_half_t half);
+    return half == KL_HALF_A ? KL_HALF_B : KL_HALF_A;
+  endfunction
+
+  function automatic kl_half_t kl_other_hi_half(kl_half_t half);
+    return half == KL_HALF_C ? KL_HALF_B : KL_HALF_C;
   endfunction
 
   /* verilator lint_on UNUSEDPARAM */

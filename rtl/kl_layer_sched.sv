@@ -1,8 +1,8 @@
 // Pass scheduler of the decoder. Each decoder slot walks its frame's layers in order, a
 // layer being Z/16 row passes, and keeps one countdown per layer to the landing of its
 // last message write in flight. A slot's next pass is ready once every edge slot will read
-// its other half after those writes have landed, and once its first decision write falls
-// after the previous iteration's syndrome pass. The two slots alternate at layer
+// its other one or two halves after the writes of their layers have landed, and once its
+// first decision write falls after the previous iteration's syndrome pass. The two slots alternate at layer
 // boundaries, and a pass issues on a 16-cycle boundary when the CNP takes its reservation.
 module kl_layer_sched
   import kl_pkg::*;
@@ -43,11 +43,15 @@ module kl_layer_sched
     input  logic         [    DEC_SLOTS-1:0][WEIGHT_BITS-1:0] syn_weight,
     input  logic         [    DEC_SLOTS-1:0]                  syn_reading,
     input  logic                                              chk_fe_read,
+    input  logic                                              chk_fe_read2,
     input  kl_dslot_t                                         chk_fe_slot,
     input  logic         [     ROW_BITS-1:0]                  chk_fe_layer,
+    input  logic         [     ROW_BITS-1:0]                  chk_fe_layer2,
     input  logic                                              chk_be_read,
+    input  logic                                              chk_be_read2,
     input  kl_dslot_t                                         chk_be_slot,
     input  logic         [     ROW_BITS-1:0]                  chk_be_layer,
+    input  logic         [     ROW_BITS-1:0]                  chk_be_layer2,
     input  logic                                              chk_msg_write,
     input  kl_dslot_t                                         chk_msg_slot,
     input  logic         [     ROW_BITS-1:0]                  chk_msg_layer,
@@ -139,6 +143,8 @@ module kl_layer_sched
   logic [DEC_SLOTS-1:0] eng_fetch_q;
   logic [DEC_SLOTS-1:0][RW_BITS-1:0] eng_fetch_k_q;
   logic [DEC_SLOTS-1:0][ROW_BITS-1:0] eng_other_q;
+  logic [DEC_SLOTS-1:0][ROW_BITS-1:0] eng_other2_q;
+  logic [DEC_SLOTS-1:0] eng_three_q;
   logic [DEC_SLOTS-1:0] eng_term_valid_q;
   kl_cd_t [DEC_SLOTS-1:0] eng_term_q;
   kl_cd_t [DEC_SLOTS-1:0] eng_wait_q;
@@ -397,14 +403,20 @@ module kl_layer_sched
     kl_cd_t first_wait_q;
     kl_cd_t first_wait_late;
     kl_cd_t edge_term;
+    kl_cd_t lo_term;
+    kl_cd_t hi_term;
+    kl_cd_t edge_read;
 
     assign syn_term = excess(syn_busy_q[slot], CD_BITS'(DEC_WRITE_AT) + FirstOut[cand_dc[slot]]);
     assign start_term = cand_last[slot] ? excess(syn_start_q[slot], CD_BITS'(1)) : '0;
     assign first_wait = syn_term > start_term ? syn_term : start_term;
-    assign edge_term = processed_pad[slot][eng_other_q[slot]] ? excess(
-        land_pad[slot][eng_other_q[slot]],
-        CD_BITS'(MSG_READ_AT) + CD_BITS'({eng_fetch_k_q[slot], BEAT_BITS'(0)})
-    ) : '0;
+    // A weight-3 edge waits for the later of its two other layers
+    assign edge_read = CD_BITS'(MSG_READ_AT) + CD_BITS'({eng_fetch_k_q[slot], BEAT_BITS'(0)});
+    assign lo_term = processed_pad[slot][eng_other_q[slot]] ?
+        excess(land_pad[slot][eng_other_q[slot]], edge_read) : '0;
+    assign hi_term = eng_three_q[slot] && processed_pad[slot][eng_other2_q[slot]] ?
+        excess(land_pad[slot][eng_other2_q[slot]], edge_read) : '0;
+    assign edge_term = hi_term > lo_term ? hi_term : lo_term;
 
     // We register the wait of the syndrome terms taken on the walk's first edge and apply it
     // on the second edge, one cycle lower, because the path from the syndrome counters
@@ -423,6 +435,8 @@ module kl_layer_sched
         eng_fetch_q[slot]      <= 1'b0;
         eng_fetch_k_q[slot]    <= '0;
         eng_other_q[slot]      <= '0;
+        eng_other2_q[slot]     <= '0;
+        eng_three_q[slot]      <= 1'b0;
         eng_term_valid_q[slot] <= 1'b0;
         eng_term_q[slot]       <= '0;
         eng_wait_q[slot]       <= '0;
@@ -436,7 +450,9 @@ module kl_layer_sched
         // walk
         eng_fetch_q[slot]   <= eng_state_q[slot] == ENG_WALK;
         eng_fetch_k_q[slot] <= eng_k_q[slot];
-        eng_other_q[slot]   <= eng_link[slot].other;
+        eng_other_q[slot]   <= eng_link[slot].other_lo;
+        eng_other2_q[slot]  <= eng_link[slot].other_hi;
+        eng_three_q[slot]   <= eng_link[slot].three;
         if (eng_state_q[slot] == ENG_WALK) begin
           eng_k_q[slot] <= eng_k_q[slot] + 1'b1;
           if (eng_k_q[slot] == cand_dc[slot] - 1'b1) eng_state_q[slot] <= ENG_DRAIN;
@@ -465,6 +481,50 @@ module kl_layer_sched
   end
 
 `ifndef SYNTHESIS
+  // Weight-3 events for the cover points: a walk that finds a half-C write in flight for
+  // one of its reads, and a walk of a weight-3 frame whose pass the syndrome guard holds.
+  // Each is one registered bit over both slots, so a testbench can count its rising edges.
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the testbenches' cover counts
+  logic cover_wait_half_c;
+  logic cover_syn_guard;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [DEC_SLOTS-1:0] wait_half_c;
+  logic [DEC_SLOTS-1:0] syn_guard;
+
+  for (genvar slot = 0; slot < DEC_SLOTS; slot++) begin : g_cover
+    kl_half_t half_q;
+    logic three_seen_q;
+    kl_cd_t syn_term_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        half_q       <= KL_HALF_A;
+        three_seen_q <= 1'b0;
+        syn_term_q   <= '0;
+      end else begin
+        half_q     <= eng_link[slot].half;
+        syn_term_q <= g_engine[slot].syn_term;
+        if (slot_loaded[slot]) three_seen_q <= 1'b0;
+        else if (eng_fetch_q[slot] && eng_three_q[slot]) three_seen_q <= 1'b1;
+      end
+    end
+
+    assign wait_half_c[slot] = eng_fetch_q[slot] && eng_three_q[slot] && half_q != KL_HALF_C &&
+        g_engine[slot].hi_term != '0;
+    assign syn_guard[slot] = three_seen_q && !eng_restart[slot] && eng_state_q[slot] == ENG_WALK &&
+        eng_k_q[slot] == RW_BITS'(1) && syn_term_q != '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cover_wait_half_c <= 1'b0;
+      cover_syn_guard   <= 1'b0;
+    end else begin
+      cover_wait_half_c <= |wait_half_c;
+      cover_syn_guard   <= |syn_guard;
+    end
+  end
+
   int unsigned cycle_q;
   int unsigned issued_at_q[TAGS];
   int unsigned decisions_q[DEC_SLOTS];
@@ -508,12 +568,28 @@ module kl_layer_sched
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
+      chk_fe_read2 |-> land_q[chk_fe_slot][chk_fe_layer2] == '0)
+  else
+    $error(
+        "kl_layer_sched: slot %0d read layer %0d with a write in flight", chk_fe_slot, chk_fe_layer2
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
       chk_be_read |-> land_q[chk_be_slot][chk_be_layer] == '0)
   else
     $error(
         "kl_layer_sched: decision read of slot %0d layer %0d with a write in flight",
         chk_be_slot,
         chk_be_layer
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_be_read2 |-> land_q[chk_be_slot][chk_be_layer2] == '0)
+  else
+    $error(
+        "kl_layer_sched: decision read of slot %0d layer %0d with a write in flight",
+        chk_be_slot,
+        chk_be_layer2
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -561,8 +637,15 @@ module kl_layer_sched
     else $error("kl_layer_sched: slot %0d walks a row of weight %0d", slot, cand_dc[slot]);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        eng_fetch_q[slot] |-> eng_other_q[slot] < ROW_BITS'(MAX_MB))
-    else $error("kl_layer_sched: slot %0d links to layer %0d", slot, eng_other_q[slot]);
+        eng_fetch_q[slot] |-> eng_other_q[slot] < ROW_BITS'(MAX_MB) &&
+        eng_other2_q[slot] < ROW_BITS'(MAX_MB))
+    else
+      $error(
+          "kl_layer_sched: slot %0d links to layers %0d and %0d",
+          slot,
+          eng_other_q[slot],
+          eng_other2_q[slot]
+      );
 
     assert property (@(posedge clk) disable iff (!rst_n) syn_done[slot] |-> syn_busy_q[slot] > CD_BITS'(1))
     else $error("kl_layer_sched: syndrome of slot %0d finished later than planned", slot);

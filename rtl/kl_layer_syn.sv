@@ -200,7 +200,14 @@ module kl_layer_syn
   end
 
   assign reading = walk_q || |valid_q[1:0];
-  assign unused  = ^{unused_shorten, link_q.other, link_q.upper};
+  assign unused = ^{
+      unused_shorten,
+      link_q.half,
+      link_q.three,
+      link_q.other_lo,
+      link_q.other_hi,
+      link_q.upper
+  };
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset

@@ -29,11 +29,13 @@ SOURCES = ["rtl/kl_decoder.f"]
 
 # packed layouts, most significant field first
 CODE_FIELDS = [
-    ("valid", 1), ("z", 7), ("nb", 6), ("mb", 5), ("punct", 9), ("shorten", 9), ("k0", 48),
+    ("valid", 1), ("z", 7), ("nb", 6), ("mb", 5), ("entries", 8), ("punct", 9), ("shorten", 9), ("k0", 48),
     ("buf_len", 13), ("row_weight", 48), ("weight", 72), ("closing", 6),
 ]
-ENTRY_REQ_FIELDS = [("code", 4), ("index", 6)]
-ENTRY_FIELDS = [("row", 4), ("col", 5), ("shift", 6), ("coef", 6)]
+ENTRY_REQ_FIELDS = [("code", 4), ("index", 7)]
+ENTRY_FIELDS = [
+    ("row", 4), ("col", 5), ("shift", 6), ("coef", 6), ("half", 2), ("three", 1), ("other_lo", 4), ("other_hi", 4),
+]
 CTX_WR_FIELDS = [("ctx", 2), ("col", 5), ("word", 2), ("llr", LANES * 6 * 8)]
 DEC_REQ_FIELDS = [("job", 3), ("code", 4), ("ctx", 2), ("iter_limit", 5), ("offset", 8), ("out_addr", 64)]
 ABORT_FIELDS = [("valid", 1), ("job", 3)]
@@ -75,12 +77,27 @@ def code_word(code):
     return pack(
         CODE_FIELDS,
         {
-            "valid": 1, "z": code.z, "nb": code.nb, "mb": code.mb, "punct": code.punct,
+            "valid": 1, "z": code.z, "nb": code.nb, "mb": code.mb, "entries": len(code.entries), "punct": code.punct,
             "shorten": code.shorten, "k0": pack_array(code.k0, 12), "buf_len": code.buf_len,
             "row_weight": pack_array(rows, 4), "weight": pack_array(code.weights, 6),
             "closing": code.closing,
         },
     )
+
+
+def entry_links(code):
+    """Half and other block rows of every entry, as the commit works them out: the halves
+    follow the column's rows upwards, and the other rows are listed lower first."""
+    rows = {}
+    for row, col, _, _ in code.entries:
+        rows.setdefault(col, []).append(row)
+    links = []
+    for row, col, _, _ in code.entries:
+        column = sorted(rows[col])
+        others = [other for other in column if other != row]
+        links.append({"half": column.index(row), "three": int(len(column) == 3),
+                      "other_lo": others[0], "other_hi": others[-1]})
+    return links
 
 
 def seed():
@@ -138,6 +155,7 @@ class DecoderEnv:
         self.rng = rng
         self.cycle = 0
         self.table = {}
+        self.links = {}
         self.free_ctx = list(range(CONTEXTS))
         self.running = {}
         self.finished = []
@@ -165,6 +183,7 @@ class DecoderEnv:
         table = 0
         for index, code in codes.items():
             self.table[index] = code
+            self.links[index] = entry_links(code)
             table |= code_word(code) << (index * width(CODE_FIELDS))
         dut.codes.value = table
         dut.rst_n.value = 1
@@ -203,7 +222,8 @@ class DecoderEnv:
             if rsp:
                 _, code_index, index = rsp[0]
                 row, col, shift, coef = self.table[code_index].entries[index]
-                dut.entry_rsp.value = pack(ENTRY_FIELDS, {"row": row, "col": col, "shift": shift, "coef": coef})
+                link = self.links[code_index][index]
+                dut.entry_rsp.value = pack(ENTRY_FIELDS, {"row": row, "col": col, "shift": shift, "coef": coef, **link})
                 dut.entry_rsp_valid.value = 1
             else:
                 dut.entry_rsp_valid.value = 0
