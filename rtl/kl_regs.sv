@@ -91,7 +91,7 @@ module kl_regs
 
   localparam int unsigned WordBits = AddrBits - 2;
   localparam int unsigned IrqSources = 3;
-  localparam logic [31:0] IdValue = 32'h4B4C_0101;
+  localparam logic [31:0] IdValue = 32'h4B4C_0102;
 
   // word offsets
   localparam logic [WordBits-1:0] RegId = WordBits'('h000 >> 2);
@@ -234,6 +234,7 @@ module kl_regs
 
   // address decode
   localparam logic [WordBits-1:0] EntryBase = WordBits'('h100 >> 2);
+  localparam logic [WordBits-1:0] EntryHighBase = WordBits'('h300 >> 2);
   localparam logic [WordBits-1:0] RingBase = WordBits'('h200 >> 2);
   localparam logic [WordBits-1:0] CplBase = WordBits'('h280 >> 2);
 
@@ -241,7 +242,8 @@ module kl_regs
     if (block[WordBits-1:5] == '0) begin
       return block[4] ? GROUP_CODE : GROUP_GENERAL;
     end
-    if (block[WordBits-1:6] == EntryBase[WordBits-1:6]) begin
+    if (block[WordBits-1:6] == EntryBase[WordBits-1:6] ||
+        block[WordBits-1:6] == EntryHighBase[WordBits-1:6]) begin
       return GROUP_CODE;
     end
     if (block[WordBits-1:5] == RingBase[WordBits-1:5]) begin

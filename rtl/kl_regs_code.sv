@@ -1,8 +1,9 @@
 // Code table: the per-code dimension and rate-matching registers, the base-entry RAM with
-// its read arbiter, and the commit and invalidate controls. The entry RAM has one read port
-// shared by the decoder, the encoder, the commit walk and register reads, in that priority,
-// and answers every granted request on the next cycle. After reset we clear the RAM once so
-// that CODE_ENTRY reads 0, and hold every entry access until that is done.
+// its read arbiter, and the commit and invalidate controls. Each RAM word holds an entry and
+// the link that the commit works out for it. The read port is shared by the decoder, the
+// encoder, the commit walks and register reads, in that priority, and answers every granted
+// request on the next cycle. After reset we clear the RAM once so that CODE_ENTRY reads 0,
+// and hold every entry access until that is done.
 module kl_regs_code
   import kl_pkg::*;
 #(
@@ -40,7 +41,7 @@ module kl_regs_code
 
   localparam int unsigned Words = CODES * MAX_ENTRIES;
   localparam int unsigned WordBits = $clog2(Words);
-  localparam int unsigned EntryWidth = $bits(kl_entry_t);
+  localparam int unsigned EntryWidth = $bits(kl_entry_rsp_t);
   localparam int unsigned ZBits = $clog2(MAX_Z + 1);
   localparam int unsigned K0Bits = BUF_BITS;
   localparam int unsigned LenBits = BUF_BITS + 1;
@@ -54,11 +55,18 @@ module kl_regs_code
   localparam logic [AddrBits-1:0] AddrK023 = 'h050;
   localparam logic [AddrBits-1:0] AddrCtrl = 'h054;
   localparam logic [AddrBits-1:0] AddrStatus = 'h058;
+  localparam logic [AddrBits-1:0] AddrCount = 'h05C;
   localparam logic [AddrBits-1:0] AddrEntry = 'h100;
+  localparam logic [AddrBits-1:0] AddrEntryHigh = 'h300;
+
+  // Entries 0 to 47 keep their release-1.0 window and the rest sit above the ring registers.
+  localparam int unsigned LowEntries = 48;
+  localparam int unsigned HighEntries = MAX_ENTRIES - LowEntries;
 
   localparam logic [31:0] DimMask = 32'h000F_1F7F;
   localparam logic [31:0] RmMask = 32'h01FF_01FF;
   localparam logic [31:0] K0Mask = 32'h0FFF_0FFF;
+  localparam logic [31:0] CountMask = 32'h0000_007F;
   localparam logic [31:0] EntryMask = 32'h3F3F_1F0F;
 
   localparam int unsigned CtrlCommit = 0;
@@ -83,12 +91,14 @@ module kl_regs_code
   logic [CODES-1:0][31:0] rm_q;
   logic [CODES-1:0][31:0] k0_01_q;
   logic [CODES-1:0][31:0] k0_23_q;
+  logic [CODES-1:0][31:0] count_q;
   logic [CODES-1:0][3:0] reason_q;
   logic [CODES-1:0] valid_q;
   logic [CODES-1:0][MAX_MB-1:0][RW_BITS-1:0] row_weight_q;
   logic [CODES-1:0][MAX_MB-1:0][GF_BITS-1:0] weight_q;
   logic [CODES-1:0][GF_BITS-1:0] closing_q;
   logic [CODES-1:0][LenBits-1:0] buf_len_q;
+  logic [CODES-1:0][ENTRY_BITS:0] entries_q;
   logic [CODES-1:0] busy;
   logic [CODES-1:0] locked;
 
@@ -97,6 +107,7 @@ module kl_regs_code
   logic [31:0] view_rm_q;
   logic [31:0] view_k0_01_q;
   logic [31:0] view_k0_23_q;
+  logic [31:0] view_count_q;
   logic [31:0] view_status_q;
   logic [31:0] group_word;
   logic group_ack_q;
@@ -104,6 +115,7 @@ module kl_regs_code
 
   // write decode
   logic wr_entry;
+  logic wr_entry_high;
   logic wr_entry_legal;
   logic [ENTRY_BITS-1:0] wr_index;
   logic [31:0] wr_value;
@@ -122,6 +134,7 @@ module kl_regs_code
   logic entry_read_ack;
   logic entry_modify_ack;
   logic rd_entry;
+  logic rd_entry_high;
   logic rd_entry_legal;
   logic [ENTRY_BITS-1:0] rd_index;
   logic empty_ack_q;
@@ -135,6 +148,7 @@ module kl_regs_code
   logic ram_wr_en;
   logic [WordBits-1:0] ram_wr_addr;
   logic [EntryWidth-1:0] ram_wr_data;
+  kl_entry_rsp_t ram_rsp;
   kl_entry_t ram_entry;
   logic [31:0] ram_word;
   logic [31:0] modified_word;
@@ -156,6 +170,11 @@ module kl_regs_code
   logic commit_busy;
   logic commit_done;
   logic [3:0] commit_reason;
+  logic [ENTRY_BITS:0] commit_entries;
+  logic link_wr_next;
+  logic link_wr_valid;
+  logic [ENTRY_BITS-1:0] link_wr_index;
+  kl_entry_rsp_t link_wr_data;
   logic [MAX_MB-1:0][RW_BITS-1:0] commit_row_weight;
   logic [MAX_MB-1:0][GF_BITS-1:0] commit_weight;
   kl_sym_t commit_closing;
@@ -172,9 +191,12 @@ module kl_regs_code
   end
 
   // write decode
-  assign wr_entry = wr_addr[AddrBits-1:8] == AddrEntry[AddrBits-1:8];
-  assign wr_index = ENTRY_BITS'(wr_addr[7:2]);
-  assign wr_entry_legal = wr_entry && wr_addr[7:2] < 6'(MAX_ENTRIES);
+  assign wr_entry_high = wr_addr[AddrBits-1:8] == AddrEntryHigh[AddrBits-1:8];
+  assign wr_entry = wr_addr[AddrBits-1:8] == AddrEntry[AddrBits-1:8] || wr_entry_high;
+  assign wr_index = wr_entry_high ? ENTRY_BITS'(LowEntries) + ENTRY_BITS'(wr_addr[7:2]) :
+      ENTRY_BITS'(wr_addr[7:2]);
+  assign wr_entry_legal = wr_entry &&
+      wr_addr[7:2] < (wr_entry_high ? 6'(HighEntries) : 6'(LowEntries));
   assign wr_locked = locked[sel_q];
   assign invalidate = wr_req && wr_addr[AddrBits-1:2] == AddrCtrl[AddrBits-1:2] && wr_mask[0] &&
       wr_data[CtrlInvalidate];
@@ -189,6 +211,8 @@ module kl_regs_code
       AddrRm[AddrBits-1:2]: wr_value = ((rm_q[sel_q] & ~wr_mask) | (wr_data & wr_mask)) & RmMask;
       AddrK001[AddrBits-1:2]:
       wr_value = ((k0_01_q[sel_q] & ~wr_mask) | (wr_data & wr_mask)) & K0Mask;
+      AddrCount[AddrBits-1:2]:
+      wr_value = ((count_q[sel_q] & ~wr_mask) | (wr_data & wr_mask)) & CountMask;
       default: wr_value = ((k0_23_q[sel_q] & ~wr_mask) | (wr_data & wr_mask)) & K0Mask;
     endcase
   end
@@ -200,6 +224,7 @@ module kl_regs_code
       rm_q <= '0;
       k0_01_q <= '0;
       k0_23_q <= '0;
+      count_q <= '0;
       reason_q <= '0;
       valid_q <= '0;
       commit_code_q <= '0;
@@ -216,6 +241,7 @@ module kl_regs_code
           AddrRm[AddrBits-1:2]: rm_q[sel_q] <= wr_value;
           AddrK001[AddrBits-1:2]: k0_01_q[sel_q] <= wr_value;
           AddrK023[AddrBits-1:2]: k0_23_q[sel_q] <= wr_value;
+          AddrCount[AddrBits-1:2]: count_q[sel_q] <= wr_value;
           default: ;
         endcase
       end
@@ -243,6 +269,7 @@ module kl_regs_code
       weight_q[commit_code_q] <= commit_weight;
       closing_q[commit_code_q] <= commit_closing;
       buf_len_q[commit_code_q] <= commit_buf_len;
+      entries_q[commit_code_q] <= commit_entries;
     end
   end
 
@@ -253,6 +280,7 @@ module kl_regs_code
       codes[code].z = ZBits'(dim_q[code][6:0]);
       codes[code].nb = (COL_BITS + 1)'(dim_q[code][12:8]);
       codes[code].mb = (ROW_BITS + 1)'(dim_q[code][19:16]);
+      codes[code].entries = entries_q[code];
       codes[code].punct = SYM_IDX_BITS'(rm_q[code][8:0]);
       codes[code].shorten = SYM_IDX_BITS'(rm_q[code][24:16]);
       codes[code].k0[0] = K0Bits'(k0_01_q[code][11:0]);
@@ -274,6 +302,7 @@ module kl_regs_code
     view_rm_q <= rm_q[sel_q];
     view_k0_01_q <= k0_01_q[sel_q];
     view_k0_23_q <= k0_23_q[sel_q];
+    view_count_q <= count_q[sel_q];
     view_status_q <= {24'b0, reason_q[sel_q], 2'b0, busy[sel_q], valid_q[sel_q]};
   end
 
@@ -285,13 +314,17 @@ module kl_regs_code
       AddrK001[AddrBits-1:2]: group_word = view_k0_01_q;
       AddrK023[AddrBits-1:2]: group_word = view_k0_23_q;
       AddrStatus[AddrBits-1:2]: group_word = view_status_q;
+      AddrCount[AddrBits-1:2]: group_word = view_count_q;
       default: group_word = '0;
     endcase
   end
 
-  assign rd_entry = rd_addr[AddrBits-1:8] == AddrEntry[AddrBits-1:8];
-  assign rd_index = ENTRY_BITS'(rd_addr[7:2]);
-  assign rd_entry_legal = rd_entry && rd_addr[7:2] < 6'(MAX_ENTRIES);
+  assign rd_entry_high = rd_addr[AddrBits-1:8] == AddrEntryHigh[AddrBits-1:8];
+  assign rd_entry = rd_addr[AddrBits-1:8] == AddrEntry[AddrBits-1:8] || rd_entry_high;
+  assign rd_index = rd_entry_high ? ENTRY_BITS'(LowEntries) + ENTRY_BITS'(rd_addr[7:2]) :
+      ENTRY_BITS'(rd_addr[7:2]);
+  assign rd_entry_legal = rd_entry &&
+      rd_addr[7:2] < (rd_entry_high ? 6'(HighEntries) : 6'(LowEntries));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -355,7 +388,8 @@ module kl_regs_code
 
   assign entry_rsp_q = rsp_port_q[PORT_REGS];
 
-  assign ram_entry = kl_entry_t'(ram_rd_data);
+  assign ram_rsp = kl_entry_rsp_t'(ram_rd_data);
+  assign ram_entry = ram_rsp.entry;
   assign ram_word = {
     2'b0, ram_entry.coef, 2'b0, ram_entry.shift, 3'b0, ram_entry.col, 4'b0, ram_entry.row
   };
@@ -390,7 +424,8 @@ module kl_regs_code
       grant_port  = PORT_COMMIT;
       grant_code  = commit_code_q;
       grant_index = commit_req_index;
-    end else if (!regs_req_valid) begin
+    end else if (!regs_req_valid || link_wr_next) begin
+      // A register write's modify step would meet the commit's link write on the write port.
       grant_valid = 1'b0;
     end
   end
@@ -412,8 +447,8 @@ module kl_regs_code
 
   assign dec_entry_rsp_valid = rsp_port_q[PORT_DEC];
   assign enc_entry_rsp_valid = rsp_port_q[PORT_ENC];
-  assign dec_entry_rsp.entry = ram_entry;
-  assign enc_entry_rsp.entry = ram_entry;
+  assign dec_entry_rsp = ram_rsp;
+  assign enc_entry_rsp = ram_rsp;
 
   // RAM clear after reset, then read-modify-write of register writes
   always_ff @(posedge clk or negedge rst_n) begin
@@ -428,9 +463,19 @@ module kl_regs_code
     end
   end
 
-  assign ram_wr_en   = clearing_q || entry_modify_ack;
-  assign ram_wr_addr = clearing_q ? clear_word_q : entry_word_q;
-  assign ram_wr_data = clearing_q ? '0 : EntryWidth'(modified_entry);
+  // A register write clears the link of its entry, which only a commit sets.
+  always_comb begin
+    ram_wr_en   = clearing_q || entry_modify_ack || link_wr_valid;
+    ram_wr_addr = entry_word_q;
+    ram_wr_data = EntryWidth'({modified_entry, ($bits(kl_entry_link_t))'(0)});
+    if (clearing_q) begin
+      ram_wr_addr = clear_word_q;
+      ram_wr_data = '0;
+    end else if (link_wr_valid) begin
+      ram_wr_addr = WordBits'(commit_code_q) * WordBits'(MAX_ENTRIES) + WordBits'(link_wr_index);
+      ram_wr_data = EntryWidth'(link_wr_data);
+    end
+  end
 
   kl_ram_1r1w #(
       .Cfg  (Cfg),
@@ -455,27 +500,33 @@ module kl_regs_code
   kl_regs_commit #(
       .Cfg(Cfg)
   ) u_commit (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (commit_start),
-      .z           (ZBits'(dim_q[sel_q][6:0])),
-      .nb          ((COL_BITS + 1)'(dim_q[sel_q][12:8])),
-      .mb          ((ROW_BITS + 1)'(dim_q[sel_q][19:16])),
-      .punct       (SYM_IDX_BITS'(rm_q[sel_q][8:0])),
-      .shorten     (SYM_IDX_BITS'(rm_q[sel_q][24:16])),
-      .k0          (sel_k0),
-      .rd_req_valid(commit_req_valid),
-      .rd_req_ready(commit_req_ready),
-      .rd_req_index(commit_req_index),
-      .rd_rsp_valid(rsp_port_q[PORT_COMMIT]),
-      .rd_rsp_entry(ram_entry),
-      .busy        (commit_busy),
-      .done        (commit_done),
-      .reason      (commit_reason),
-      .row_weight  (commit_row_weight),
-      .weight      (commit_weight),
-      .closing     (commit_closing),
-      .buf_len     (commit_buf_len)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (commit_start),
+      .z            (ZBits'(dim_q[sel_q][6:0])),
+      .nb           ((COL_BITS + 1)'(dim_q[sel_q][12:8])),
+      .mb           ((ROW_BITS + 1)'(dim_q[sel_q][19:16])),
+      .count        (ENTRY_BITS'(count_q[sel_q][6:0])),
+      .punct        (SYM_IDX_BITS'(rm_q[sel_q][8:0])),
+      .shorten      (SYM_IDX_BITS'(rm_q[sel_q][24:16])),
+      .k0           (sel_k0),
+      .rd_req_valid (commit_req_valid),
+      .rd_req_ready (commit_req_ready),
+      .rd_req_index (commit_req_index),
+      .rd_rsp_valid (rsp_port_q[PORT_COMMIT]),
+      .rd_rsp_entry (ram_entry),
+      .link_wr_next (link_wr_next),
+      .link_wr_valid(link_wr_valid),
+      .link_wr_index(link_wr_index),
+      .link_wr_data (link_wr_data),
+      .busy         (commit_busy),
+      .done         (commit_done),
+      .reason       (commit_reason),
+      .entries      (commit_entries),
+      .row_weight   (commit_row_weight),
+      .weight       (commit_weight),
+      .closing      (commit_closing),
+      .buf_len      (commit_buf_len)
   );
 
   // acknowledges
@@ -514,6 +565,12 @@ module kl_regs_code
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rsp_port_q))
   else $error("kl_regs_code: two entry responses in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(link_wr_valid && entry_modify_ack))
+  else $error("kl_regs_code: link write and register write on the entry RAM in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) link_wr_valid |-> locked[commit_code_q])
+  else $error("kl_regs_code: link write to a code that registers can write");
 
   assert property (@(posedge clk) disable iff (!rst_n) wr_req |-> entry_op_q == ENTRY_IDLE)
   else $error("kl_regs_code: register write while an entry access runs");

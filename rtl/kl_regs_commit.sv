@@ -1,8 +1,9 @@
 // Commit check of one code-table entry. We first check the dimensions and the rate-matching
-// sizes, then walk the 2 nb base entries one per cycle as the entry RAM returns them, and
-// then step through the parity rows to get the encoder weights w_i and the closing value D
-// in the log domain. The result is the first refuse reason in table order, or 0 with the
-// derived fields that the code table stores.
+// sizes, then walk the code's base entries one per cycle as the entry RAM returns them,
+// noting the block rows of every column, and step through the parity rows to get the encoder
+// weights w_i and the closing value D in the log domain. A second walk reads every entry again
+// and writes it back with its message half and the rows of its column's other entries. The
+// result is the lowest-numbered refuse reason, or 0 with the derived fields of the code.
 module kl_regs_commit
   import kl_pkg::*;
 #(
@@ -20,6 +21,7 @@ module kl_regs_commit
     input logic [       ZBits-1:0]             z,
     input logic [      NbBits-1:0]             nb,
     input logic [      MbBits-1:0]             mb,
+    input logic [  ENTRY_BITS-1:0]             count,
     input logic [SYM_IDX_BITS-1:0]             punct,
     input logic [SYM_IDX_BITS-1:0]             shorten,
     input logic [             3:0][K0Bits-1:0] k0,
@@ -30,13 +32,19 @@ module kl_regs_commit
     input  logic                       rd_rsp_valid,
     input  kl_entry_t                  rd_rsp_entry,
 
-    output logic                               busy,
-    output logic                               done,
-    output logic    [        3:0]              reason,
-    output logic    [ MAX_MB-1:0][RW_BITS-1:0] row_weight,
-    output logic    [ MAX_MB-1:0][GF_BITS-1:0] weight,
-    output kl_sym_t                            closing,
-    output logic    [LenBits-1:0]              buf_len
+    output logic                           link_wr_next,
+    output logic                           link_wr_valid,
+    output logic          [ENTRY_BITS-1:0] link_wr_index,
+    output kl_entry_rsp_t                  link_wr_data,
+
+    output logic                                busy,
+    output logic                                done,
+    output logic    [         3:0]              reason,
+    output logic    [ENTRY_BITS:0]              entries,
+    output logic    [  MAX_MB-1:0][RW_BITS-1:0] row_weight,
+    output logic    [  MAX_MB-1:0][GF_BITS-1:0] weight,
+    output kl_sym_t                             closing,
+    output logic    [ LenBits-1:0]              buf_len
 );
 
   localparam int unsigned Order = GF_SIZE - 1;
@@ -45,6 +53,8 @@ module kl_regs_commit
   localparam int unsigned MinRowWeight = Cfg.min_row_weight;
   localparam int unsigned RowSlots = 1 << ROW_BITS;
   localparam int unsigned ColSlots = 1 << COL_BITS;
+  localparam int unsigned CountBits = $clog2(MAX_COL_WEIGHT + 2);
+  localparam logic [CountBits-1:0] CountOver = CountBits'(MAX_COL_WEIGHT + 1);
 
   localparam logic [3:0] ReasonOk = 4'd0;
   localparam logic [3:0] ReasonDimensions = 4'd1;
@@ -64,6 +74,7 @@ module kl_regs_commit
     ST_WALK,
     ST_CLOSE,
     ST_WEIGHTS,
+    ST_LINK,
     ST_DONE
   } state_e;
 
@@ -72,6 +83,7 @@ module kl_regs_commit
   logic [ZBits-1:0] z_q;
   logic [NbBits-1:0] nb_q;
   logic [MbBits-1:0] mb_q;
+  logic [ENTRY_BITS-1:0] count_q;
   logic [SYM_IDX_BITS-1:0] punct_q;
   logic [SYM_IDX_BITS-1:0] shorten_q;
   logic [3:0][K0Bits-1:0] k0_q;
@@ -84,6 +96,7 @@ module kl_regs_commit
   logic [BlockBits-1:0] info3;
   logic [BlockBits-1:0] info6;
   logic [BlockBits-1:0] nb5;
+  logic count_bad;
   logic dims_bad;
   logic dims_bad_q;
 
@@ -111,7 +124,9 @@ module kl_regs_commit
   logic [ROW_BITS-1:0] prev_row_q;
   logic [COL_BITS-1:0] prev_col_q;
   logic [RunBits-1:0] run_q;
-  logic [ColSlots-1:0][1:0] col_count_q;
+  logic [ColSlots-1:0][CountBits-1:0] col_count_q;
+  logic [ColSlots-1:0][MAX_COL_WEIGHT-1:0][ROW_BITS-1:0] col_rows_q;
+  logic [CountBits-1:0] entry_rank;
   logic [MAX_MB-1:0][RW_BITS-1:0] row_weight_q;
   logic [RowSlots-1:0][GF_BITS-1:0] log_a_q;
   logic [RowSlots-1:0][GF_BITS-1:0] log_b_q;
@@ -150,7 +165,23 @@ module kl_regs_commit
   kl_sym_t aw_sym;
   kl_sym_t b0_sym;
   logic last_step;
-  logic columns_bad;
+  logic info_bad;
+  logic parity_weight_bad;
+  logic fail_parity_weight_q;
+
+  // link walk
+  logic link_rsp;
+  logic link_last_wr;
+  logic [ENTRY_BITS:0] wr_count_q;
+  logic stage_valid_q;
+  logic [ENTRY_BITS-1:0] stage_index_q;
+  kl_entry_t stage_entry_q;
+  logic stage_three_q;
+  logic [MAX_COL_WEIGHT-1:0][ROW_BITS-1:0] stage_rows_q;
+  kl_entry_link_t stage_link;
+  logic link_valid_q;
+  logic [ENTRY_BITS-1:0] link_index_q;
+  kl_entry_rsp_t link_data_q;
 
   // dimension checks, Z/16 times nb stands in for N/16
   assign z_blocks = z_q[ZBits-1:4];
@@ -165,9 +196,10 @@ module kl_regs_commit
   assign info3 = (BlockBits'(info_cols) << 1) + BlockBits'(info_cols);
   assign info6 = info3 << 1;
   assign nb5 = (BlockBits'(nb_q) << 2) + BlockBits'(nb_q);
+  assign count_bad = count_q > ENTRY_BITS'(MAX_ENTRIES);
   assign dims_bad = !z_legal || mb_q < MbBits'(2) || NbBits'(mb_q) >= nb_q ||
       nb_q > NbBits'(MAX_NB) || mb_q > MbBits'(MAX_MB) || n_blocks > BlockBits'(MAX_N / 16) ||
-      info3 < BlockBits'(nb_q) || info6 > nb5;
+      info3 < BlockBits'(nb_q) || info6 > nb5 || count_bad;
 
   // buffer length L = 6 (N - P - S)
   assign sent_syms = n_syms_q - punct_shorten_q;
@@ -186,6 +218,7 @@ module kl_regs_commit
   assign parity_bad = entry.shift != '0 ||
       (entry.row != ROW_BITS'(parity_col) && entry.row != wrap_row);
   assign run_legal = run_q >= RunBits'(MinRowWeight) && run_q <= RunBits'(MAX_RW);
+  assign entry_rank = col_count_q[entry.col];
 
   kl_gf_log #(
       .Cfg(Cfg)
@@ -195,11 +228,17 @@ module kl_regs_commit
       .zero(coef_zero)
   );
 
+  // information columns take 2 or 3 entries, parity columns exactly 2
   always_comb begin
-    columns_bad = 1'b0;
+    info_bad = 1'b0;
+    parity_weight_bad = 1'b0;
     for (int unsigned col = 0; col < MAX_NB; col++) begin
-      if (col < nb_q && col_count_q[col] != 2'd2) begin
-        columns_bad = 1'b1;
+      if (col < info_cols_q) begin
+        if (col_count_q[col] < CountBits'(2) || col_count_q[col] > CountBits'(MAX_COL_WEIGHT)) begin
+          info_bad = 1'b1;
+        end
+      end else if (col < nb_q && col_count_q[col] != CountBits'(2)) begin
+        parity_weight_bad = 1'b1;
       end
     end
   end
@@ -247,6 +286,7 @@ module kl_regs_commit
       step_q <= '0;
       weight_add_q <= 1'b0;
       rsp_valid_q <= 1'b0;
+      wr_count_q <= '0;
       done <= 1'b0;
     end else begin
       rsp_valid_q <= rd_rsp_valid;
@@ -279,7 +319,7 @@ module kl_regs_commit
           end
         end
         ST_CLOSE: begin
-          step_q  <= '0;
+          step_q <= '0;
           weight_add_q <= 1'b0;
           state_q <= ST_WEIGHTS;
         end
@@ -288,6 +328,23 @@ module kl_regs_commit
           if (weight_add_q) begin
             step_q <= step_q + 1'b1;
             if (last_step_q) begin
+              state_q <= ST_LINK;
+            end
+          end
+          req_count_q <= '0;
+          rsp_count_q <= '0;
+          wr_count_q  <= '0;
+        end
+        ST_LINK: begin
+          if (rd_req_valid && rd_req_ready) begin
+            req_count_q <= req_count_q + 1'b1;
+          end
+          if (rsp_valid_q) begin
+            rsp_count_q <= rsp_count_q + 1'b1;
+          end
+          if (link_valid_q) begin
+            wr_count_q <= wr_count_q + 1'b1;
+            if (link_last_wr) begin
               state_q <= ST_DONE;
             end
           end
@@ -302,7 +359,7 @@ module kl_regs_commit
   end
 
   assign busy = state_q != ST_IDLE || done;
-  assign rd_req_valid = state_q == ST_WALK && req_count_q < entries_q;
+  assign rd_req_valid = (state_q == ST_WALK || state_q == ST_LINK) && req_count_q < entries_q;
   assign rd_req_index = ENTRY_BITS'(req_count_q);
 
   // datapath
@@ -315,6 +372,7 @@ module kl_regs_commit
       z_q <= z;
       nb_q <= nb;
       mb_q <= mb;
+      count_q <= count;
       punct_q <= punct;
       shorten_q <= shorten;
       k0_q <= k0;
@@ -323,7 +381,7 @@ module kl_regs_commit
     if (state_q == ST_SIZES) begin
       info_cols_q <= info_cols;
       dims_bad_q <= dims_bad;
-      entries_q <= {nb_q, 1'b0};
+      entries_q <= count_q == '0 ? (ENTRY_BITS + 1)'({nb_q, 1'b0}) : (ENTRY_BITS + 1)'(count_q);
       n_syms_q <= {n_blocks[SYM_IDX_BITS-4:0], 4'b0};
       k_syms_q <= {k_blocks, 4'b0};
       punct_shorten_q <= (SYM_IDX_BITS + 1)'(punct_q) + (SYM_IDX_BITS + 1)'(shorten_q);
@@ -335,6 +393,7 @@ module kl_regs_commit
       fail_singular_q <= 1'b0;
       run_q <= '0;
       col_count_q <= '0;
+      col_rows_q <= '0;
       row_weight_q <= '0;
       weight_q <= '0;
       log_a_q <= '0;
@@ -356,8 +415,12 @@ module kl_regs_commit
       if (!first_rsp && key_equal) begin
         fail_same_q <= 1'b1;
       end
-      if (!col_out && col_count_q[entry.col] != 2'd3) begin
-        col_count_q[entry.col] <= col_count_q[entry.col] + 1'b1;
+      // block rows of each column in walk order, which is row order once ORDER holds
+      if (!col_out && entry_rank != CountOver) begin
+        col_count_q[entry.col] <= entry_rank + 1'b1;
+        if (entry_rank < CountBits'(MAX_COL_WEIGHT)) begin
+          col_rows_q[entry.col][entry_rank] <= entry.row;
+        end
       end
 
       // row weights from run lengths, a skipped row has weight 0
@@ -424,12 +487,65 @@ module kl_regs_commit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fail_column_q <= 1'b0;
+      fail_parity_weight_q <= 1'b0;
     end else if (state_q == ST_SIZES) begin
       fail_column_q <= 1'b0;
+      fail_parity_weight_q <= 1'b0;
     end else if (state_q == ST_CLOSE) begin
-      fail_column_q <= columns_bad;
+      fail_column_q <= info_bad;
+      fail_parity_weight_q <= parity_weight_bad;
     end
   end
+
+  // Link walk, two stages after the entry register: the first fetches the rows of the entry's
+  // column, the second ranks the entry among them and picks the other rows.
+  assign link_rsp = state_q == ST_LINK && rsp_valid_q;
+  assign link_last_wr = wr_count_q == entries_q - (ENTRY_BITS + 1)'(1);
+
+  always_comb begin
+    stage_link.three = stage_three_q;
+    if (stage_entry_q.row == stage_rows_q[0]) begin
+      stage_link.half = KL_HALF_A;
+      stage_link.other_lo = stage_rows_q[1];
+      stage_link.other_hi = stage_three_q ? stage_rows_q[2] : stage_rows_q[1];
+    end else if (stage_entry_q.row == stage_rows_q[1]) begin
+      stage_link.half = KL_HALF_B;
+      stage_link.other_lo = stage_rows_q[0];
+      stage_link.other_hi = stage_three_q ? stage_rows_q[2] : stage_rows_q[0];
+    end else begin
+      stage_link.half = KL_HALF_C;
+      stage_link.other_lo = stage_rows_q[0];
+      stage_link.other_hi = stage_rows_q[1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+      link_valid_q  <= 1'b0;
+    end else begin
+      stage_valid_q <= link_rsp;
+      link_valid_q  <= stage_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (link_rsp) begin
+      stage_index_q <= ENTRY_BITS'(rsp_count_q);
+      stage_entry_q <= entry;
+      stage_rows_q  <= col_rows_q[entry.col];
+      stage_three_q <= col_count_q[entry.col] == CountBits'(MAX_COL_WEIGHT);
+    end
+    if (stage_valid_q) begin
+      link_index_q <= stage_index_q;
+      link_data_q  <= '{entry: stage_entry_q, link: stage_link};
+    end
+  end
+
+  assign link_wr_next  = stage_valid_q;
+  assign link_wr_valid = link_valid_q;
+  assign link_wr_index = link_index_q;
+  assign link_wr_data  = link_data_q;
 
   // first failing reason in table order
   always_comb begin
@@ -439,7 +555,7 @@ module kl_regs_commit
     else if (fail_column_q) reason = ReasonColumnWeight;
     else if (fail_row_q) reason = ReasonRowWeight;
     else if (fail_entry_q) reason = ReasonEntry;
-    else if (fail_parity_q) reason = ReasonParity;
+    else if (fail_parity_q || fail_parity_weight_q) reason = ReasonParity;
     else if (fail_singular_q) reason = ReasonSingular;
     else if (rate_bad_q) reason = ReasonRateMatch;
     else reason = ReasonOk;
@@ -449,11 +565,12 @@ module kl_regs_commit
   assign weight = weight_q;
   assign closing = closing_q;
   assign buf_len = len_q;
+  assign entries = entries_q;
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_rsp_valid |-> state_q == ST_WALK && rsp_count_q < req_count_q)
+      rd_rsp_valid |-> (state_q == ST_WALK || state_q == ST_LINK) && rsp_count_q < req_count_q)
   else $error("kl_regs_commit: entry response without a request");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -468,6 +585,17 @@ module kl_regs_commit
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == ST_WEIGHTS |-> MbBits'(step_q) < mb_q)
   else $error("kl_regs_commit: weight step past the last parity row");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_wr_valid |-> state_q == ST_LINK && wr_count_q < entries_q)
+  else $error("kl_regs_commit: link write outside the link walk");
+
+  assert property (@(posedge clk) disable iff (!rst_n) link_wr_next |=> link_wr_valid)
+  else $error("kl_regs_commit: link write not where it was announced");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid |-> entries_q <= (ENTRY_BITS + 1)'(MAX_ENTRIES))
+  else $error("kl_regs_commit: walk past the entry table");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
