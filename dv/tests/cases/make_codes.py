@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Generates the test codes in codes/*.json, the four decoder codes and the illegal ones for each refuse reason."""
+"""Generates the test codes in codes/*.json: the decoder codes of column weight 2 and 3 and the illegal ones for each refuse reason."""
 
 import argparse
 import json
@@ -26,7 +26,7 @@ def gf_div(a, b):
     return _MUL[a][_INV[b]]
 
 
-# base graphs, given as the pair of block rows of every information column
+# base graphs, given as the block rows of every information column
 BASES = {
     "n192_r12": {
         "z": 32, "nb": 6, "mb": 3,
@@ -51,6 +51,43 @@ BASES = {
         "punct": 0, "shorten": 24,
         "k0_skew": (0, 5, -2, 3),
     },
+    "w3_n192_r12": {
+        "z": 32, "nb": 6, "mb": 3,
+        "info_rows": [(0, 1, 2)] * 3,
+        "punct": 0, "shorten": 0,
+        "distinct_parity": True, "no_four_cycles": True,
+    },
+    "w3_n384_r13": {
+        "z": 32, "nb": 12, "mb": 8,
+        "info_rows": [(0, 2, 5), (1, 3, 6), (2, 4, 7), (0, 4, 6)],
+        "punct": 16, "shorten": 16,
+        "no_four_cycles": True,
+    },
+    "w3_mixed_rw12": {
+        "z": 16, "nb": 24, "mb": 8,
+        "info_rows": [
+            (0, 1, 4), (0, 1), (0, 2), (0, 2, 5), (0, 3), (0, 3, 6), (0, 5), (0, 4, 7),
+            (0, 6), (1, 3, 5), (0, 7), (2, 4, 6), (2, 4), (3, 5, 7), (2, 6), (1, 6, 7),
+        ],
+        "punct": 16, "shorten": 24,
+        "walk_len": 5, "coef_walk_len": 4, "no_four_cycles": True,
+    },
+    # rows 0 and 5 meet only in the last parity column
+    "w3_c1": {
+        "z": 16, "nb": 24, "mb": 6,
+        "info_rows": [
+            (0, 1, 2), (0, 3, 4), (0, 1, 3), (0, 2, 4), (0, 1, 4), (0, 2, 3), (0, 1, 2), (0, 3, 4), (0, 1, 3),
+            (1, 2, 5), (3, 4, 5), (1, 3, 5), (2, 4, 5), (1, 4, 5), (2, 3, 5), (2, 4, 5), (1, 4, 5), (2, 3, 5),
+        ],
+        "punct": 0, "shorten": 0,
+        "walk_len": 4, "coef_walk_len": 3, "shift_trials": 100, "no_four_cycles": True,
+    },
+    "w3_z64": {
+        "z": 64, "nb": 6, "mb": 3,
+        "info_rows": [(0, 1, 2), (0, 2), (0, 1, 2)],
+        "punct": 32, "shorten": 16,
+        "no_four_cycles": True,
+    },
 }
 
 
@@ -62,12 +99,14 @@ def column_rows(base):
 
 
 def directed_edges(rows, shifts):
-    """Each block column as two directed edges between its block rows, with its voltage."""
+    """Each block column as directed edges between every ordered pair of its block rows, with their voltages."""
     edges = []
-    for col, ((r0, r1), (s0, s1)) in enumerate(zip(rows, shifts)):
+    for col, (block_rows, shift) in enumerate(zip(rows, shifts)):
         # VN t of the column meets row r at position (t - s) mod z
-        edges.append((r0, r1, col, s0 - s1))
-        edges.append((r1, r0, col, s1 - s0))
+        for first in range(len(block_rows)):
+            for second in range(first + 1, len(block_rows)):
+                edges.append((block_rows[first], block_rows[second], col, shift[first] - shift[second]))
+                edges.append((block_rows[second], block_rows[first], col, shift[second] - shift[first]))
     return edges
 
 
@@ -120,8 +159,11 @@ def zero_walks(rows, shifts, z, max_len):
     return result, edges
 
 
-def bad_walk(walk, edges, coef):
+def bad_walk(walk, edges, coef, rows):
     """True when the lifted cycles of this walk carry a nonzero codeword."""
+    # a weight-3 VN on the cycle also meets a check off it, which the cycle cannot satisfy
+    if any(len(rows[edges[here][2]]) != 2 for here in walk):
+        return False
     product = 1
     for here, nxt in zip(walk, walk[1:] + walk[:1]):
         row = edges[here][1]
@@ -138,6 +180,29 @@ def closing(mb, parity_coef):
     return gf_mul(w[-1], a[-1]) ^ b[0]
 
 
+def four_cycle_free_shifts(rows, z, rng, tries=2000):
+    """Shifts drawn column by column, each redrawn while it closes a 4-cycle with the columns before it."""
+    mb = max(max(pair) for pair in rows) + 1
+    info = len(rows) - mb
+    # voltage of every pair of block rows already used, the parity columns' zeros first
+    used = {tuple(sorted((j, (j + 1) % mb))): {0} for j in range(mb)}
+    shifts = []
+    for pair in rows[:info]:
+        for _ in range(tries):
+            shift = tuple(int(s) for s in rng.integers(0, z, len(pair)))
+            volts = {
+                (pair[a], pair[b]): (shift[a] - shift[b]) % z
+                for a in range(len(pair))
+                for b in range(a + 1, len(pair))
+            }
+            if all(volt not in used.get(key, set()) for key, volt in volts.items()):
+                break
+        for key, volt in volts.items():
+            used.setdefault(key, set()).add(volt)
+        shifts.append(shift)
+    return shifts + [(0, 0)] * mb
+
+
 def design(name, base, rng, shift_trials, coef_trials):
     z, nb, mb = base["z"], base["nb"], base["mb"]
     rows = column_rows(base)
@@ -146,8 +211,11 @@ def design(name, base, rng, shift_trials, coef_trials):
 
     # shifts: fewest zero-voltage walks, shortest first
     best = None
-    for _ in range(shift_trials):
-        shifts = [tuple(int(s) for s in rng.integers(0, z, 2)) for _ in range(info)] + [(0, 0)] * mb
+    for _ in range(base.get("shift_trials", shift_trials)):
+        if base.get("no_four_cycles"):
+            shifts = four_cycle_free_shifts(rows, z, rng)
+        else:
+            shifts = [tuple(int(s) for s in rng.integers(0, z, len(pair))) for pair in rows[:info]] + [(0, 0)] * mb
         counts = walk_counts(rows, shifts, z, walk_len)
         if best is None or counts < best[0]:
             best = (counts, shifts)
@@ -165,10 +233,10 @@ def design(name, base, rng, shift_trials, coef_trials):
         if closing(mb, parity) == 0:
             continue
         if base.get("distinct_parity") and any(
-            coef[(r0, col)] == coef[(r1, col)] for col, (r0, r1) in enumerate(rows) if col >= info
+            coef[(r0, col)] == coef[(r1, col)] for col, (r0, r1) in enumerate(rows[info:], info)
         ):
             continue
-        bad = sum(bad_walk(walk, edges, coef) for walk in walks)
+        bad = sum(bad_walk(walk, edges, coef, rows) for walk in walks)
         if best is None or bad < best[0]:
             best = (bad, coef)
         if bad == 0:
@@ -185,16 +253,19 @@ def design(name, base, rng, shift_trials, coef_trials):
     length = 6 * (n - base["punct"] - base["shorten"])
     skew = base.get("k0_skew", (0, 0, 0, 0))
     k0 = [(length * rv) // 4 + skew[rv] for rv in range(4)]
-    girth = 2 * (2 + next(i for i, c in enumerate(counts) if c))
+    girth = next((2 * (2 + i) for i, c in enumerate(counts) if c), None)
     stats = {"girth": girth, "walks": counts, "short": len(walks), "bad": bad}
-    return {
+    data = {
         "name": name,
         "z": z, "nb": nb, "mb": mb,
         "punct": base["punct"], "shorten": base["shorten"],
         "k0": k0,
-        "entries": entries,
-        "refuse": 0,
-    }, stats
+    }
+    # CODE_COUNT stays 0 where it would be 2 nb, as software of column weight 2 leaves it
+    if len(entries) > 2 * nb:
+        data["count"] = len(entries)
+    data.update(entries=entries, refuse=0)
+    return data, stats
 
 
 def dual_diagonal_code(z, nb, mb, info_rows, k0=(0, 0, 0, 0), punct=0, shorten=0):
@@ -296,6 +367,40 @@ def illegal_codes():
     k0["k0"] = [0, 100, 6 * 96, 10]
     codes["bad_rate_match_k0"] = k0, 9
 
+    # column weight 3
+    heavy = lambda: dual_diagonal_code(16, 6, 3, [(0, 1, 2), (0, 1), (1, 2)])
+    assert closing(3, {(r, c - 3): h for r, c, _, h in heavy()["entries"] if c >= 3}) != 0
+
+    # the table holds 72 entries, so the 73rd is never written
+    over = dual_diagonal_code(
+        16, 24, 6, [(0, 1, 2, 3), (2, 3, 4, 5), (0, 1, 4, 5)] * 2 + [(0, 1, 2), (3, 4, 5), (0, 2, 4), (1, 3, 5)] * 3
+    )
+    assert len(over["entries"]) == 72
+    over["count"] = 73
+    codes["bad_dimensions_count73"] = over, 1
+
+    same_w3 = heavy()
+    find(same_w3["entries"], 2, 0)[0] = 1
+    same_w3["entries"].sort()
+    codes["bad_same_row_w3"] = same_w3, 3
+
+    # the empty column of the review, whose VNs no pass would decide
+    codes["bad_column_weight_0"] = dual_diagonal_code(
+        16, 12, 6, [(0, 1, 2), (3, 4, 5), (0, 2, 4), (1, 3, 5), (), (0, 3)]
+    ), 4
+    codes["bad_column_weight_1"] = dual_diagonal_code(16, 6, 3, [(0, 1, 2), (1,), (0, 2)]), 4
+    codes["bad_column_weight_4"] = dual_diagonal_code(16, 6, 4, [(0, 1, 2, 3), (0, 2)]), 4
+
+    parity_three = heavy()
+    parity_three["entries"].append([2, 3, 0, 17])
+    parity_three["entries"].sort()
+    codes["bad_parity_weight_3"] = parity_three, 7
+    # a CODE_COUNT one short drops the last parity entry
+    parity_one = base()
+    parity_one["count"] = 11
+    parity_one["entries"] = parity_one["entries"][:11]
+    codes["bad_parity_weight_1"] = parity_one, 7
+
     # the starting point must fail nothing but the check under test
     start = base()
     parity = {(r, c - 3): h for r, c, _, h in start["entries"] if c >= 3}
@@ -303,8 +408,11 @@ def illegal_codes():
 
     result = {}
     for name, (data, reason) in codes.items():
-        data = dict(data, name=name, refuse=reason)
-        result[name] = data
+        if "count" not in data and len(data["entries"]) > 2 * data["nb"]:
+            data["count"] = len(data["entries"])
+        if "count" in data:
+            data = {key: data[key] for key in ("z", "nb", "mb", "punct", "shorten", "k0", "count", "entries")}
+        result[name] = dict(data, name=name, refuse=reason)
     return result
 
 
@@ -326,7 +434,8 @@ def main():
     for name, base in BASES.items():
         data, stats = design(name, base, rng, args.shift_trials, args.coef_trials)
         write(name, data)
-        print(f"{name}: Tanner girth {stats['girth']}, zero-voltage walks by length {stats['walks']}, "
+        girth = stats["girth"] or f"over {2 * (len(stats['walks']) + 1)}"
+        print(f"{name}: Tanner girth {girth}, zero-voltage walks by length {stats['walks']}, "
               f"{stats['bad']} of {stats['short']} short ones carry a codeword")
     for name, data in illegal_codes().items():
         write(name, data)
