@@ -1,10 +1,10 @@
 // Parity computation of the encoder. We read the code's entries in order and
-// turn each information entry into one multiply-accumulate per 16 positions,
-// into an accumulator that sums every row so far with its weight w_i. At the
-// end of each row the accumulator holds the prefix sum T_i, which is stored in
-// that row's parity lines. The last prefix is D p_(mb-1), and every other
-// parity follows from its own prefix as p_j = (T_j + b_0 p_(mb-1)) / (w_j a_j),
-// so no parity waits on the one before it.
+// turn each information entry (a column has two or three) into one
+// multiply-accumulate per 16 positions, into an accumulator that sums every row
+// so far with its weight w_i. At the end of each row the accumulator holds the
+// prefix sum T_i, which is stored in that row's parity lines. The last prefix is
+// D p_(mb-1), and every other parity follows from its own prefix as
+// p_j = (T_j + b_0 p_(mb-1)) / (w_j a_j), so no parity waits on the one before it.
 module kl_enc_core
   import kl_pkg::*;
 #(
@@ -24,7 +24,9 @@ module kl_enc_core
     output kl_entry_req_t                      entry_req,
     output logic                               entry_req_valid,
     input  logic                               entry_req_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // the message halves of an entry are the decoder's
     input  kl_entry_rsp_t                      entry_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                               entry_rsp_valid,
     output logic           [LineIndexBits-1:0] rd_line0,
     output logic           [LineIndexBits-1:0] rd_line1,
@@ -242,7 +244,7 @@ module kl_enc_core
       first_parity_q <= code.nb - (COL_BITS + 1)'(code.mb);
       weight_q       <= code.weight;
       closing_log_q  <= closing_log;
-      entries_q      <= entry_count_t'({code.nb, 1'b0});
+      entries_q      <= code.entries;
       info_lines_q   <= line_t'((code.nb - (COL_BITS + 1)'(code.mb)) * (code.z >> LaneBits));
       last_base_q    <= line_t'((code.nb - 1'b1) * (code.z >> LaneBits));
     end
@@ -485,6 +487,15 @@ module kl_enc_core
   assign wr_data = stage_op_q[4] == OP_STORE ? acc_q[stage_q[4].q] : x_product_q ^ y_product_q;
 
 `ifndef SYNTHESIS
+  function automatic entry_count_t row_weight_sum(logic [MAX_MB-1:0][RW_BITS-1:0] row_weight,
+                                                  logic [ROW_BITS:0] rows);
+    entry_count_t sum = '0;
+    for (int row = 0; row < MAX_MB; row++) begin
+      if (row < int'(rows)) sum += entry_count_t'(row_weight[row]);
+    end
+    return sum;
+  endfunction
+
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
   assert property (@(posedge clk) disable iff (!rst_n) entry_rsp_valid |-> in_flight_q > fifo_count_q)
   else $error("kl_enc_core: entry response without a request");
@@ -499,6 +510,11 @@ module kl_enc_core
 
   assert property (@(posedge clk) disable iff (!rst_n) state_q == CORE_SETUP |-> code.valid && code.z[LaneBits-1:0] == '0)
   else $error("kl_enc_core: job on an invalid code");
+
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == CORE_SETUP |-> code.entries == row_weight_sum(
+      code.row_weight, code.mb
+  ))
+  else $error("kl_enc_core: the entry count is not the sum of the row weights");
 
   assert property (@(posedge clk) disable iff (!rst_n) pop && head_info |-> $bits(
       code.z

@@ -51,11 +51,13 @@ class Layout:
 
 
 CODE = Layout(
-    ("valid", 1), ("z", 7), ("nb", 6), ("mb", 5), ("punct", 9), ("shorten", 9), ("k0", 48),
+    ("valid", 1), ("z", 7), ("nb", 6), ("mb", 5), ("entries", 8), ("punct", 9), ("shorten", 9), ("k0", 48),
     ("buf_len", 13), ("row_weight", 48), ("weight", 72), ("closing", 6),
 )
-ENTRY_REQ = Layout(("code", 4), ("index", 6))
-ENTRY = Layout(("row", 4), ("col", 5), ("shift", 6), ("coef", 6))
+ENTRY_REQ = Layout(("code", 4), ("index", 7))
+ENTRY_RSP = Layout(
+    ("row", 4), ("col", 5), ("shift", 6), ("coef", 6), ("half", 2), ("three", 1), ("other_lo", 4), ("other_hi", 4),
+)
 ENC_REQ = Layout(("job", 3), ("code", 4), ("rv", 2), ("in_addr", 64), ("out_addr", 64), ("e_bits", 14))
 DMA_REQ = Layout(("addr", 64), ("len", 16), ("job", 3))
 RDATA = Layout(("data", 128), ("count", 5), ("last", 1), ("err", 1), ("job", 3))
@@ -74,10 +76,17 @@ def pack_code(code):
     row_weight = np.bincount([row for row, _, _, _ in code.entries], minlength=12)
     weights = list(code.weights) + [0] * (12 - code.mb)
     return CODE.pack(
-        valid=1, z=code.z, nb=code.nb, mb=code.mb, punct=code.punct, shorten=code.shorten,
+        valid=1, z=code.z, nb=code.nb, mb=code.mb, entries=len(code.entries), punct=code.punct, shorten=code.shorten,
         k0=array(code.k0, 12), buf_len=code.buf_len, row_weight=array(row_weight, 4),
         weight=array(weights, 6), closing=code.closing,
     )
+
+
+def entry_link(code, row, col):
+    """Message half and other block rows of an entry, as the commit works them out."""
+    rows = sorted(r for r, c, _, _ in code.entries if c == col)
+    others = [r for r in rows if r != row]
+    return {"half": rows.index(row), "three": int(len(rows) == 3), "other_lo": others[0], "other_hi": others[-1]}
 
 
 # codes
@@ -106,6 +115,107 @@ def random_code(rng, z, nb, mb, shorten=0, punct=0):
         if code.check() == klcode.ACCEPTED:
             return code
     raise AssertionError("no legal random code found")
+
+
+class MixedCode:
+    """A code with information columns of weight 2 or 3, worked out with galois alone."""
+
+    def __init__(self, z, nb, mb, entries, punct=0, shorten=0, name=None):
+        self.z, self.nb, self.mb = z, nb, mb
+        self.entries = sorted(entries)
+        self.punct, self.shorten = punct, shorten
+        self.k0 = (0, 0, 0, 0)
+        self.name = name
+
+    @property
+    def n(self):
+        return self.nb * self.z
+
+    @property
+    def k(self):
+        return (self.nb - self.mb) * self.z
+
+    @property
+    def info_symbols(self):
+        return self.k - self.shorten
+
+    @property
+    def buf_len(self):
+        return 6 * (self.n - self.punct - self.shorten)
+
+    def parity(self):
+        first = self.nb - self.mb
+        coef = {(row, col - first): value for row, col, _, value in self.entries if col >= first}
+        a = [coef[(j, j)] for j in range(self.mb)]
+        b = [coef[(j, (j - 1) % self.mb)] for j in range(self.mb)]
+        return a, b
+
+    @property
+    def weights(self):
+        a, b = self.parity()
+        w = [GF64(1)]
+        for j in range(self.mb - 1):
+            w.append(w[j] * GF64(a[j]) / GF64(b[j + 1]))
+        return [int(value) for value in w]
+
+    @property
+    def closing(self):
+        a, b = self.parity()
+        return int(GF64(self.weights[-1]) * GF64(a[-1]) + GF64(b[0]))
+
+    def H(self):
+        h = np.zeros((self.mb * self.z, self.n), dtype=np.int64)
+        position = np.arange(self.z)
+        for row, col, shift, coef in self.entries:
+            h[row * self.z + position, col * self.z + (position + shift) % self.z] = coef
+        return h
+
+    def __repr__(self):
+        return f"MixedCode({self.name} Z={self.z} nb={self.nb} mb={self.mb} P={self.punct} S={self.shorten})"
+
+
+def mixed_code(rng, z, nb, mb, threes, shorten=0, punct=0):
+    """A legal code with threes information columns of weight 3 and the rest of weight 2."""
+    info = nb - mb
+    for _ in range(1000):
+        heavy = set(rng.sample(range(info), threes))
+        degree = [0] * mb
+        rows = []
+        for col in range(info):
+            weight = 3 if col in heavy else 2
+            picked = sorted(sorted(range(mb), key=lambda row: (degree[row], rng.random()))[:weight])
+            for row in picked:
+                degree[row] += 1
+            rows.append(picked)
+        rows += [sorted((j, (j + 1) % mb)) for j in range(mb)]
+        entries = []
+        for col, picked in enumerate(rows):
+            for row in picked:
+                shift = rng.randrange(z) if col < info else 0
+                entries.append((row, col, shift, rng.randrange(1, 64)))
+        row_weight = np.bincount([row for row, _, _, _ in entries], minlength=mb)
+        if row_weight.min() < 3 or row_weight.max() > 12:
+            continue
+        name = f"z{z}_nb{nb}_mb{mb}_{threes}_of_{info}_weight3"
+        code = MixedCode(z, nb, mb, entries, punct=punct, shorten=shorten, name=name)
+        if code.closing != 0:
+            return code
+    raise AssertionError("no legal mixed code found")
+
+
+def mixed_codes(rng):
+    codes = [
+        mixed_code(rng, 16, 24, 6, 18),
+        mixed_code(rng, 64, 6, 3, 3, shorten=3, punct=5),
+        mixed_code(rng, 48, 8, 4, 2, shorten=40, punct=7),
+        mixed_code(rng, 32, 12, 8, 2, shorten=44),
+        mixed_code(rng, 16, 18, 12, 2, shorten=5),
+        mixed_code(rng, 32, 6, 4, 2, shorten=1),
+        mixed_code(rng, 16, 24, 5, 1, shorten=100, punct=9),
+    ]
+    # the largest legal code and one just past the 48 entries of release 1.0
+    assert [len(code.entries) for code in codes[:: len(codes) - 1]] == [66, 49]
+    return codes
 
 
 def case_codes():
@@ -154,6 +264,7 @@ class Bench:
         self.headers = []
         self.beats = []
         self.read_requests = []
+        self.accepted = []
         self.cycle = 0
 
     def ready(self):
@@ -165,8 +276,7 @@ class Bench:
         dut.rst_n.value = 0
         assert len(dut.codes) == TABLE * CODE.width, "kl_code_t layout changed"
         assert len(dut.enc_req) == ENC_REQ.width and len(dut.cw_hdr) == HDR.width
-        table = [pack_code(code) for code in self.codes] + [0] * (TABLE - len(self.codes))
-        dut.codes.value = array(table, CODE.width)
+        self.load_table()
         for name in ("entry_req_ready", "entry_rsp", "entry_rsp_valid", "enc_req", "enc_req_valid",
                      "rd_req_ready", "rd_data", "rd_data_valid", "cw_hdr_ready", "cw_data_ready"):
             getattr(dut, name).value = 0
@@ -177,6 +287,10 @@ class Bench:
         cocotb.start_soon(self.entry_port())
         cocotb.start_soon(self.dma())
         cocotb.start_soon(self.sinks())
+
+    def load_table(self):
+        table = [pack_code(code) for code in self.codes] + [0] * (TABLE - len(self.codes))
+        self.dut.codes.value = array(table, CODE.width)
 
     async def clock_count(self):
         while True:
@@ -192,14 +306,14 @@ class Bench:
         job = {
             "job": len(self.jobs) % 8, "code": slot, "rv": self.rng.randrange(4), "in_addr": addr,
             "out_addr": self.rng.getrandbits(64), "e_bits": self.rng.randrange(1, 9217),
-            "info": info, "bytes": len(data), "fail_at": fail_at,
+            "info": info, "bytes": len(data), "fail_at": fail_at, "table_code": code,
         }
         self.jobs.append(job)
         return job
 
-    async def drive_requests(self):
+    async def drive_requests(self, first=0):
         dut = self.dut
-        for job in self.jobs:
+        for job in self.jobs[first:]:
             await FallingEdge(dut.clk)
             while self.rng.random() < self.stall / 2:
                 dut.enc_req_valid.value = 0
@@ -209,6 +323,7 @@ class Bench:
             # ready depends on registers only, so it tells now whether the coming edge takes the request
             while not int(dut.enc_req_ready.value):
                 await FallingEdge(dut.clk)
+            self.accepted.append(self.cycle)
         await FallingEdge(dut.clk)
         dut.enc_req_valid.value = 0
 
@@ -226,9 +341,12 @@ class Bench:
             ready = self.ready()
             if int(dut.entry_req_valid.value) and ready:
                 request = ENTRY_REQ.unpack(int(dut.entry_req.value))
-                row, col, shift, coef = self.codes[request["code"]].entries[request["index"]]
+                code = self.codes[request["code"]]
+                assert request["index"] < len(code.entries), f"entry {request['index']} of {code!r} requested"
+                row, col, shift, coef = code.entries[request["index"]]
                 due = max([self.cycle + self.rng.randint(*self.entry_latency)] + [p[0] + 1 for p in pending])
-                pending.append((due, ENTRY.pack(row=row, col=col, shift=shift, coef=coef)))
+                word = ENTRY_RSP.pack(row=row, col=col, shift=shift, coef=coef, **entry_link(code, row, col))
+                pending.append((due, word))
             dut.entry_req_ready.value = ready
 
     async def dma(self):
@@ -285,7 +403,7 @@ class Bench:
     async def wait_done(self, budget):
         for _ in range(budget):
             await FallingEdge(self.dut.clk)
-            expected_beats = sum(self.codes[job["code"]].n // LANES for job in self.jobs if job["fail_at"] is None)
+            expected_beats = sum(job["table_code"].n // LANES for job in self.jobs if job["fail_at"] is None)
             if len(self.headers) == len(self.jobs) and len(self.beats) >= expected_beats:
                 for _ in range(20):
                     await FallingEdge(self.dut.clk)
@@ -298,7 +416,7 @@ class Bench:
             for name in ("job", "code", "rv", "out_addr", "e_bits"):
                 assert header[name] == job[name], f"job {index}: header {name} {header[name]}, expected {job[name]}"
             assert header["err"] == int(job["fail_at"] is not None), f"job {index}: header err {header['err']}"
-            code = self.codes[job["code"]]
+            code = job["table_code"]
             beats = [beat for beat in self.beats if beat[1] == index + 1]
             if header["err"]:
                 assert not beats, f"job {index}: data after a failed fetch"
@@ -306,9 +424,17 @@ class Bench:
             assert len(beats) == code.n // LANES, f"job {index}: {len(beats)} beats"
             assert [beat[3] for beat in beats] == [0] * (len(beats) - 1) + [1], f"job {index}: last flags"
             word = np.array([symbol for beat in beats for symbol in beat[2]])
-            expected = encoder.encode(code, job["info"])
-            assert np.array_equal(word, expected), (
-                f"job {index} on {code!r}: codeword differs at symbols {np.flatnonzero(word != expected)[:16].tolist()}"
+            if isinstance(code, MixedCode):
+                # with D != 0 the parity is unique, so the information part and H c = 0 pin the whole word
+                expected = np.zeros(code.k, dtype=np.int64)
+                expected[: code.info_symbols] = job["info"]
+                word_part = word[: code.k]
+            else:
+                expected = encoder.encode(code, job["info"])
+                word_part = word
+            assert np.array_equal(word_part, expected), (
+                f"job {index} on {code!r}: codeword differs at symbols "
+                f"{np.flatnonzero(word_part != expected)[:16].tolist()}"
             )
             syndrome = GF64(code.H()) @ GF64(word)
             assert not np.any(syndrome), f"job {index} on {code!r}: H c != 0"
@@ -372,6 +498,50 @@ async def full_rate_overlap(dut):
     dut._log.info("%d jobs in %d cycles", len(jobs), bench.cycle)
 
 
+@cocotb.test(timeout_time=40000 * CLK_NS, timeout_unit="ns")
+async def mixed_codes_random_stalls(dut):
+    """Information columns of weight 2 and 3, up to 66 entries, checked with galois."""
+    rng = random.Random(seed() + 4)
+    codes = mixed_codes(rng)
+    jobs = [(slot, None) for slot in range(len(codes)) for _ in range(3)]
+    rng.shuffle(jobs)
+    await run_jobs(dut, codes, jobs, rng, stall=0.3, budget=38000, entry_latency=(1, 8))
+
+
+@cocotb.test(timeout_time=20000 * CLK_NS, timeout_unit="ns")
+async def mixed_read_errors(dut):
+    rng = random.Random(seed() + 5)
+    codes = mixed_codes(rng)
+    jobs = []
+    for slot, code in enumerate(codes):
+        beats = -(-((code.info_symbols * 6 + 7) // 8) // DATA_BYTES)
+        jobs += [(slot, beats // 2), (slot, None)]
+    await run_jobs(dut, codes, jobs, rng, stall=0.2, budget=18000)
+
+
+@cocotb.test(timeout_time=40000 * CLK_NS, timeout_unit="ns")
+async def encode_cycles(dut):
+    """Cycles from an accepted request to the last codeword beat of one job alone, with no stalls."""
+    rng = random.Random(seed() + 6)
+    codes = case_codes() + mixed_codes(rng)
+    bench = Bench(dut, rng, [], stall=0.0, entry_latency=(2, 2))
+    await bench.start()
+    # the encoder is idle between jobs here, so the table can be rewritten under it
+    for index, code in enumerate(codes):
+        slot = index % TABLE
+        bench.codes = codes[index - slot : index + 1]
+        bench.load_table()
+        bench.add_job(slot)
+        await bench.drive_requests(first=index)
+        await bench.wait_done(4000)
+        last_beat = max(beat[0] for beat in bench.beats if beat[1] == index + 1)
+        dut._log.info(
+            "encode cycles: %s (N=%d, %d entries): %d", code.name, code.n, len(code.entries),
+            last_beat - bench.accepted[index],
+        )
+    bench.check()
+
+
 def run(name, sim=None):
     kl_sim.run_cocotb(
         toplevel="kl_enc",
@@ -383,6 +553,16 @@ def run(name, sim=None):
         sim=sim,
         timeout_s=1200,
     )
+
+
+@pytest.mark.unit
+def test_mixed_code_agrees_with_model():
+    """The galois working of the weight-3 test codes gives the model's weights, D and H."""
+    for code in case_codes():
+        mixed = MixedCode(code.z, code.nb, code.mb, code.entries)
+        assert mixed.weights == list(code.weights), f"{code!r}: weights"
+        assert mixed.closing == code.closing, f"{code!r}: D"
+        assert np.array_equal(mixed.H(), code.H()), f"{code!r}: H"
 
 
 @pytest.mark.unit
