@@ -69,7 +69,9 @@ decode job that is ready to combine in that time waits for it. Other memory
 contents are never relied on. While ``rst_n`` is low and for two cycles after
 it rises the block asserts no ``ready`` or ``valid`` on any port, so a
 transfer offered in the first cycle after reset waits and is then accepted
-normally. The registers then read their reset values.
+normally. The registers then read their reset values. The block also clears
+the code table's base entries in the first 1,152 cycles, and a CODE_ENTRY
+access in that time is answered once the clear is done.
 
 An AXI manager cannot drop bursts that a memory has accepted, so ``rst_n``
 must reset the block's AXI peers with it. Software that wants to reset the

@@ -22,8 +22,16 @@ SOURCES = ["rtl/kl_regs.f"]
 
 GF = galois.GF(2**6, irreducible_poly="x^6+x+1")
 
-# CODE_ENTRY reads wait for the RAM clear after reset: 768 cycles
-CLEAR_CYCLES = 800
+# CODE_ENTRY reads wait for the RAM clear after reset: 16 codes of 72 entries, 1152 cycles
+CLEAR_CYCLES = 1200
+
+# code table registers of column weight 3, from the interface specification
+CODE_COUNT = 0x05C
+CODE_COUNT_MASK = 0x7F
+ENTRY_HIGH = 0x300
+LOW_ENTRIES = 48
+TABLE_ENTRIES = 72
+ID_VALUE = 0x4B4C0102
 
 # histogram registers, from the interface specification
 HIST_CTRL = 0x030
@@ -53,6 +61,7 @@ CODE_FIELDS = [
     ("k0", 4 * 12),
     ("shorten", 9),
     ("punct", 9),
+    ("entries", 8),
     ("mb", 5),
     ("nb", 6),
     ("z", 7),
@@ -447,15 +456,22 @@ async def read_and_write_in_one_cycle(dut):
         assert await lite.read(addr) == new
 
 
-async def program(lite, index, code):
+def entry_address(entry):
+    if entry < LOW_ENTRIES:
+        return job.CODE_ENTRY + 4 * entry
+    return ENTRY_HIGH + 4 * (entry - LOW_ENTRIES)
+
+
+async def program(lite, index, code, count=None):
     dim, rm, k0_01, k0_23, entries = job.code_register_values(code)
     await lite.write(job.CODE_SEL, index)
     await lite.write(job.CODE_DIM, dim)
     await lite.write(job.CODE_RM, rm)
     await lite.write(job.CODE_K0_01, k0_01)
     await lite.write(job.CODE_K0_23, k0_23)
+    await lite.write(CODE_COUNT, code.count if count is None else count)
     for entry, word in enumerate(entries):
-        await lite.write(job.CODE_ENTRY + 4 * entry, word)
+        await lite.write(entry_address(entry), word)
 
 
 async def commit(lite, dut):
@@ -476,6 +492,7 @@ def expected_bus(code):
         "z": code.z,
         "nb": code.nb,
         "mb": code.mb,
+        "entries": len(code.entries),
         "punct": code.punct,
         "shorten": code.shorten,
         "k0": list(code.k0),
@@ -640,7 +657,7 @@ async def entry_reader(dut, port, requests, responses):
     while pending:
         if asserted or rng.random() < 0.7:
             code, index = pending[0]
-            req.value = (code << 6) | index
+            req.value = (code << 7) | index
             valid.value = 1
             asserted = True
             await ReadOnly()
@@ -684,11 +701,278 @@ async def entry_ports(dut):
     await enc
     await reads
 
-    for requests, responses in ((dec_requests, dec_responses), (enc_requests, enc_responses)):
-        assert len(responses) == len(requests)
-        for (code, index), value in zip(requests, responses):
-            row, col, shift, coef = table[code].entries[index]
-            assert value == (row << 17) | (col << 12) | (shift << 6) | coef, f"code {code} entry {index}"
+    check_responses(table, dec_requests, dec_responses)
+    check_responses(table, enc_requests, enc_responses)
+
+
+def expected_links(entries):
+    """Message half, weight-3 flag and the other block rows of every entry, from its column."""
+    rows_of = {}
+    for row, col, *_ in entries:
+        rows_of.setdefault(col, []).append(row)
+    links = []
+    for row, col, *_ in entries:
+        rows = sorted(rows_of[col])
+        others = [other for other in rows if other != row]
+        high = others[1] if len(rows) == 3 else others[0]
+        links.append((rows.index(row), int(len(rows) == 3), others[0], high))
+    return links
+
+
+def response_word(entry, link):
+    row, col, shift, coef = entry
+    half, three, low, high = link
+    entry_bits = (row << 17) | (col << 12) | (shift << 6) | coef
+    return (entry_bits << 11) | (half << 9) | (three << 8) | (low << 4) | high
+
+
+def check_responses(table, requests, responses):
+    assert len(responses) == len(requests)
+    for (code, index), value in zip(requests, responses):
+        entries = table[code].entries
+        expected = response_word(entries[index], expected_links(entries)[index])
+        assert value == expected, f"code {code} entry {index}: {value:#010x}, expected {expected:#010x}"
+
+
+class Table:
+    """A code built by the testbench, with the fields the commit derives worked out here with galois."""
+
+    def __init__(self, z, mb, entries, nb=None, punct=0, shorten=0, k0=(0, 0, 0, 0)):
+        self.z, self.mb = z, mb
+        self.nb = nb if nb is not None else max(col for _, col, _, _ in entries) + 1
+        self.entries = sorted(tuple(entry) for entry in entries)
+        self.punct, self.shorten, self.k0 = punct, shorten, tuple(k0)
+        self.count = 0 if len(self.entries) == 2 * self.nb else len(self.entries)
+
+    @property
+    def buf_len(self):
+        return 6 * (self.nb * self.z - self.punct - self.shorten)
+
+    def parity(self):
+        first = self.nb - self.mb
+        coef = {(row, col - first): GF(value) for row, col, _, value in self.entries if col >= first}
+        a = [coef[(j, j)] for j in range(self.mb)]
+        b = [coef[(j, (j - 1) % self.mb)] for j in range(self.mb)]
+        return a, b
+
+    def weights(self):
+        a, b = self.parity()
+        w = [GF(1)]
+        for j in range(self.mb - 1):
+            w.append(w[j] * a[j] / b[j + 1])
+        return w
+
+    def closing(self):
+        a, b = self.parity()
+        return int(self.weights()[-1] * a[-1] + b[0])
+
+    def bus(self):
+        rows = [sum(1 for row, *_ in self.entries if row == r) for r in range(self.mb)]
+        weights = [int(w) for w in self.weights()]
+        return {
+            "valid": 1, "z": self.z, "nb": self.nb, "mb": self.mb, "entries": len(self.entries),
+            "punct": self.punct, "shorten": self.shorten, "k0": list(self.k0), "buf_len": self.buf_len,
+            "row_weight": rows + [0] * (12 - len(rows)), "weight": weights + [0] * (12 - len(weights)),
+            "closing": self.closing(),
+        }
+
+    def changed(self, remove=(), add=(), **fields):
+        """A copy without the entries at the (row, col) keys in remove and with the entries in add."""
+        entries = [e for e in self.entries if (e[0], e[1]) not in set(remove)] + list(add)
+        values = dict(z=self.z, mb=self.mb, nb=self.nb, punct=self.punct, shorten=self.shorten, k0=self.k0)
+        values.update(fields)
+        return Table(values.pop("z"), values.pop("mb"), entries, **values)
+
+
+def build_table(z, mb, info_rows, seed, **fields):
+    """Information columns on the given block rows and a dual-diagonal parity part with D != 0."""
+    rng = random.Random(seed)
+    first = len(info_rows)
+    info = [(row, col, rng.randrange(z), rng.randrange(1, 64)) for col, rows in enumerate(info_rows)
+            for row in rows]
+    while True:
+        parity = []
+        for j in range(mb):
+            parity.append((j, first + j, 0, rng.randrange(1, 64)))
+            parity.append(((j + 1) % mb, first + j, 0, rng.randrange(1, 64)))
+        table = Table(z, mb, info + parity, nb=first + mb, **fields)
+        if table.closing() != 0:
+            return table
+
+
+# a mixed code of Z = 16, nb = 6, mb = 3: column 0 of weight 3, columns 1 and 2 of weight 2
+SMALL_ROWS = [(0, 1, 2), (0, 2), (1, 2)]
+
+# a mixed code of 60 entries, so that the walks cross from entry 47 to entry 48
+LARGE_ROWS = [(r % 8, (r + 3) % 8, (r + 5) % 8) if r % 4 else (r % 8, (r + 4) % 8) for r in range(16)]
+
+# the largest legal code of the review: nb = 24, mb = 6, 18 columns of weight 3, 66 entries
+FULL_ROWS = [(c % 6, (c + 1) % 6, (c + 3) % 6) for c in range(18)]
+
+
+async def commit_table(lite, dut, index, table, count=None):
+    await program(lite, index, table, count)
+    return await commit(lite, dut)
+
+
+def check_bus(dut, index, expected, name):
+    bus = code_bus(dut, index)
+    for field, value in expected.items():
+        assert bus[field] == value, f"{name}: codes.{field} = {bus[field]}, expected {value}"
+
+
+@cocotb.test(timeout_time=100_000 * CLK_NS, timeout_unit="ns")
+async def weight3_commit_and_links(dut):
+    lite = await start(dut)
+    tables = {
+        2: build_table(16, 3, SMALL_ROWS, seed=1),
+        7: build_table(16, 8, LARGE_ROWS, seed=2),
+        12: build_table(16, 6, FULL_ROWS, seed=3, punct=16, shorten=32, k0=(0, 300, 1000, 2000)),
+    }
+    assert len(tables[7].entries) > LOW_ENTRIES and len(tables[12].entries) == 66
+    for index, table in tables.items():
+        status = await commit_table(lite, dut, index, table)
+        assert status == 1, f"code {index}: status {status:#x}"
+        check_bus(dut, index, table.bus(), f"code {index}")
+
+    # every entry through both ports, the entry and its link
+    requests = [(index, e) for index, table in tables.items() for e in range(len(table.entries))]
+    for port in ("dec", "enc"):
+        responses = []
+        await entry_reader(dut, port, requests, responses)
+        check_responses(tables, requests, responses)
+
+    # and the entries through the registers, both windows
+    for index, table in tables.items():
+        await lite.write(job.CODE_SEL, index)
+        words = job.code_register_values(table)[4]
+        for entry, word in enumerate(words):
+            assert await lite.read(entry_address(entry)) == word, f"code {index} entry {entry}"
+        assert await lite.read(CODE_COUNT) == len(words)
+
+
+@cocotb.test(timeout_time=100_000 * CLK_NS, timeout_unit="ns")
+async def weight3_refusals(dut):
+    lite = await start(dut)
+    small = build_table(16, 3, SMALL_ROWS, seed=1)
+    four = build_table(16, 4, [(0, 1, 2, 3), (0, 2), (1, 3), (0, 2)], seed=4)
+    cases = [
+        ("information column of weight 0", small.changed(remove=[(0, 1), (2, 1)]), codes.COLUMN_WEIGHT),
+        ("information column of weight 1", small.changed(remove=[(0, 1)]), codes.COLUMN_WEIGHT),
+        ("information column of weight 4", four, codes.COLUMN_WEIGHT),
+        ("parity column of weight 3", small.changed(add=[(2, 3, 0, 5)]), codes.PARITY),
+        ("parity column of weight 1", small.changed(remove=[(1, 3)]), codes.PARITY),
+        ("weight-3 column twice in row 1", small.changed(remove=[(2, 0)], add=[(1, 0, 7, 9)]), codes.SAME_ROW),
+    ]
+    for position, (name, table, reason) in enumerate(cases):
+        status = await commit_table(lite, dut, position, table)
+        assert status == reason << 4, f"{name}: status {status:#x}, expected reason {reason}"
+
+    # the entry count: over 72, too short, and 0 for a weight-3 code, which then reads 2 nb entries
+    for position, (count, reason) in enumerate([(73, codes.DIMENSIONS), (127, codes.DIMENSIONS),
+                                                 (12, codes.PARITY), (0, codes.PARITY)], start=len(cases)):
+        status = await commit_table(lite, dut, position, small, count)
+        assert status == reason << 4, f"CODE_COUNT {count}: status {status:#x}, expected reason {reason}"
+
+    # the same code index then takes the right count
+    status = await commit_table(lite, dut, len(cases), small)
+    assert status == 1
+    check_bus(dut, len(cases), small.bus(), "small code")
+
+
+@cocotb.test(timeout_time=40_000 * CLK_NS, timeout_unit="ns")
+async def weight3_entry_windows(dut):
+    lite = await start(dut)
+    rng = random.Random(17)
+
+    # every entry of two codes, with distinct words, read back through both windows
+    words = {code: [rng.getrandbits(32) for _ in range(TABLE_ENTRIES)] for code in (4, 15)}
+    for code, values in words.items():
+        await lite.write(job.CODE_SEL, code)
+        for entry, word in enumerate(values):
+            await lite.write(entry_address(entry), word)
+    for code, values in words.items():
+        await lite.write(job.CODE_SEL, code)
+        for entry, word in enumerate(values):
+            got = await lite.read(entry_address(entry))
+            assert got == word & job.Registers.ENTRY_MASK, f"code {code} entry {entry}: {got:#x}"
+
+    # past entry 71 and between the windows nothing is stored
+    for addr in (ENTRY_HIGH + 4 * (TABLE_ENTRIES - LOW_ENTRIES), 0x3FC, 0x1C0, 0x1FC):
+        await lite.write(addr, 0xFFFF_FFFF)
+        assert await lite.read(addr) == 0, f"{addr:#05x}"
+    for entry, word in enumerate(words[15]):
+        assert await lite.read(entry_address(entry)) == word & job.Registers.ENTRY_MASK
+
+    # byte strobes on the upper window
+    await lite.write(ENTRY_HIGH + 8, 0x0000_0000)
+    await lite.write(ENTRY_HIGH + 8, 0x3F3F_1F0F, strb=0b0101)
+    assert await lite.read(ENTRY_HIGH + 8) == 0x003F_000F
+
+
+@cocotb.test(timeout_time=40_000 * CLK_NS, timeout_unit="ns")
+async def weight3_code_count(dut):
+    lite = await start(dut)
+
+    assert await lite.read(job.ID) == ID_VALUE
+
+    # reset 0, seven bits, one per code
+    for code in (0, 9):
+        await lite.write(job.CODE_SEL, code)
+        assert await lite.read(CODE_COUNT) == 0
+    await lite.write(job.CODE_SEL, 9)
+    await lite.write(CODE_COUNT, 0xFFFF_FFFF)
+    assert await lite.read(CODE_COUNT) == CODE_COUNT_MASK
+    await lite.write(CODE_COUNT, 0x0000_0142, strb=0b0010)
+    assert await lite.read(CODE_COUNT) == CODE_COUNT_MASK
+    await lite.write(CODE_COUNT, 0x0000_0042, strb=0b0001)
+    assert await lite.read(CODE_COUNT) == 0x42
+    await lite.write(job.CODE_SEL, 0)
+    assert await lite.read(CODE_COUNT) == 0
+
+    # a release-1.0 code never writes it and commits with 2 nb entries
+    code = codes.load("n192_r12")
+    dim, rm, k0_01, k0_23, entries = job.code_register_values(code)
+    await lite.write(job.CODE_SEL, 1)
+    for addr, value in ((job.CODE_DIM, dim), (job.CODE_RM, rm), (job.CODE_K0_01, k0_01),
+                        (job.CODE_K0_23, k0_23)):
+        await lite.write(addr, value)
+    for entry, word in enumerate(entries):
+        await lite.write(job.CODE_ENTRY + 4 * entry, word)
+    assert await commit(lite, dut) == 1
+    assert code_bus(dut, 1)["entries"] == 2 * code.nb
+
+    # ignored while the code is valid, and free again after INVALIDATE
+    await lite.write(CODE_COUNT, 15)
+    assert await lite.read(CODE_COUNT) == 0
+    await lite.write(job.CODE_CTRL, job.CODE_INVALIDATE)
+    await lite.write(CODE_COUNT, 15)
+    assert await lite.read(CODE_COUNT) == 15
+
+
+@cocotb.test(timeout_time=100_000 * CLK_NS, timeout_unit="ns")
+async def weight3_writes_during_link_walk(dut):
+    """Register writes to another code keep landing while a commit writes its links."""
+    lite = await start(dut)
+    table = build_table(16, 6, FULL_ROWS, seed=3)
+    other = build_table(16, 8, LARGE_ROWS, seed=2)
+    await program(lite, 0, table)
+    await lite.write(job.CODE_CTRL, job.CODE_COMMIT)
+    await program(lite, 1, other)
+    await lite.write(job.CODE_SEL, 0)
+    for _ in range(100):
+        status = await lite.read(job.CODE_STATUS)
+        if not status & 2:
+            break
+    assert status == 1
+    await lite.write(job.CODE_SEL, 1)
+    assert await commit(lite, dut) == 1
+
+    tables = {0: table, 1: other}
+    requests = [(index, e) for index, t in tables.items() for e in range(len(t.entries))]
+    responses = []
+    await entry_reader(dut, "dec", requests, responses)
+    check_responses(tables, requests, responses)
 
 
 def coalesce_reference(events, count, timer, cycles):
@@ -891,7 +1175,7 @@ async def hist_registers(dut):
     lite = await start(dut, clear=False)
     hist = dut._hist
     model = Registers()
-    assert await lite.read(job.ID) == 0x4B4C0101
+    assert await lite.read(job.ID) == ID_VALUE
     assert await lite.read(HIST_CTRL) == 0
     assert await lite.read(HIST_CLEAR) == 0
     rng = random.Random(13)
@@ -1378,7 +1662,8 @@ REGS_TESTS = [
     "commit_refused_and_invalidate", "commit_while_commit_runs", "entry_ports", "interrupt_coalescing",
     "access_right_after_reset", "abort_command", "hist_registers", "hist_window_reads", "hist_read_ordering",
     "write_behind_stalled_read", "read_behind_stalled_write", "read_and_write_with_stalled_responses",
-    "random_access_order",
+    "random_access_order", "weight3_commit_and_links", "weight3_refusals", "weight3_entry_windows",
+    "weight3_code_count", "weight3_writes_during_link_walk",
 ]
 
 
