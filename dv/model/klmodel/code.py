@@ -39,17 +39,18 @@ MAX_MB = 12
 MAX_N = 384
 MIN_ROW_WEIGHT = 3
 MAX_ROW_WEIGHT = 12
-TABLE_ENTRIES = 2 * MAX_NB
+MAX_COLUMN_WEIGHT = 3
+TABLE_ENTRIES = MAX_COLUMN_WEIGHT * MAX_NB
 
 # widths of the register fields that hold a code
-_FIELD_LIMITS = {"z": 127, "nb": 31, "mb": 15, "punct": 511, "shorten": 511, "k0": 4095}
+_FIELD_LIMITS = {"z": 127, "nb": 31, "mb": 15, "punct": 511, "shorten": 511, "k0": 4095, "count": 127}
 _ENTRY_LIMITS = (15, 31, 63, 63)
 
 CODE_DIR = Path(__file__).resolve().parents[2] / "tests" / "cases" / "codes"
 
 
 class Code:
-    def __init__(self, z, nb, mb, entries, punct=0, shorten=0, k0=(0, 0, 0, 0), name=None):
+    def __init__(self, z, nb, mb, entries, punct=0, shorten=0, k0=(0, 0, 0, 0), name=None, count=None):
         self.z = int(z)
         self.nb = int(nb)
         self.mb = int(mb)
@@ -59,7 +60,20 @@ class Code:
         self.entries = [tuple(int(field) for field in entry) for entry in entries]
         self.name = name
 
-        values = {"z": self.z, "nb": self.nb, "mb": self.mb, "punct": self.punct, "shorten": self.shorten}
+        # CODE_COUNT as software writes it. Without one, more than 2 nb entries give their number
+        # and fewer are an error, as they were when every code had 2 nb entries.
+        if count is None:
+            count = len(self.entries) if len(self.entries) > 2 * self.nb else 0
+        self.count = int(count)
+
+        values = {
+            "z": self.z,
+            "nb": self.nb,
+            "mb": self.mb,
+            "punct": self.punct,
+            "shorten": self.shorten,
+            "count": self.count,
+        }
         for field, value in values.items():
             if not 0 <= value <= _FIELD_LIMITS[field]:
                 raise ValueError(f"{field} = {value} does not fit its register field")
@@ -68,10 +82,14 @@ class Code:
         for entry in self.entries:
             if len(entry) != 4 or not all(0 <= f <= top for f, top in zip(entry, _ENTRY_LIMITS)):
                 raise ValueError(f"entry {entry} does not fit the CODE_ENTRY fields")
-        if len(self.entries) != min(2 * self.nb, TABLE_ENTRIES):
-            raise ValueError("the code table holds exactly 2 * nb entries")
+        if len(self.entries) != min(self.entry_count, TABLE_ENTRIES):
+            raise ValueError(f"the commit reads {min(self.entry_count, TABLE_ENTRIES)} entries, got {len(self.entries)}")
 
         self._derived = None
+
+    @property
+    def entry_count(self):
+        return self.count or 2 * self.nb
 
     # sizes
     @property
@@ -115,6 +133,7 @@ class Code:
             or nb * z > MAX_N
             or 3 * (nb - mb) < nb
             or 6 * (nb - mb) > 5 * nb
+            or self.entry_count > TABLE_ENTRIES
         ):
             return DIMENSIONS
 
@@ -127,8 +146,9 @@ class Code:
         if len(set(keys)) != len(keys):
             return SAME_ROW
 
-        column_weight = np.bincount([col for _, col in keys], minlength=nb)
-        if np.any(column_weight != 2):
+        # parity columns off the dual-diagonal pattern are PARITY, whatever their weight
+        column_weight = np.bincount([col for _, col in keys], minlength=nb)[: nb - mb]
+        if np.any(column_weight < 2) or np.any(column_weight > MAX_COLUMN_WEIGHT):
             return COLUMN_WEIGHT
 
         row_weight = np.bincount([row for row, _ in keys], minlength=mb)
@@ -192,43 +212,71 @@ class Code:
     def _derive(self):
         if self._derived is not None:
             return self._derived
-        z = self.z
+        z, n = self.z, self.n
         entry = np.array(self.entries, dtype=np.int64)
         rows, cols, shifts, coefs = entry.T
         position = np.arange(z)
 
-        # half 0 (A) holds the edge in the lower-numbered block row of the column
+        # half A holds the edge in the column's lowest block row, B the next and C a third
         half = np.zeros(len(entry), dtype=np.int64)
+        other_half = np.zeros((len(entry), 2), dtype=np.int64)
+        other_rows = np.zeros((len(entry), 2), dtype=np.int64)
+        other_present = np.zeros((len(entry), 2), dtype=bool)
         for col in range(self.nb):
             index = np.flatnonzero(cols == col)
-            upper = index[np.argmax(rows[index])]
-            half[upper] = 1
+            if len(index) > MAX_COLUMN_WEIGHT:
+                raise ValueError(f"column {col} has {len(index)} entries")
+            index = index[np.argsort(rows[index], kind="stable")]
+            half[index] = np.arange(len(index))
+            for own in range(len(index)):
+                others = [other for other in range(len(index)) if other != own]
+                # a weight-2 column repeats its one other half, marked absent
+                others = (others + others)[:2]
+                other_half[index[own]] = others
+                other_rows[index[own]] = rows[index[others]]
+                other_present[index[own]] = [True, len(index) == MAX_COLUMN_WEIGHT]
 
         layers = []
         for row in range(self.mb):
             index = np.flatnonzero(rows == row)
             vn_offset = (position[:, None] + shifts[index][None, :]) % z
             vn = cols[index][None, :] * z + vn_offset
-            slot = (cols[index][None, :] * 2 + half[index][None, :]) * z + vn_offset
-            other = (cols[index][None, :] * 2 + 1 - half[index][None, :]) * z + vn_offset
-            other_row = np.array(
-                [rows[(cols == cols[e]) & (np.arange(len(entry)) != e)][0] for e in index]
-            )
             layers.append(
                 {
                     "entries": index,
                     "vn": vn,
-                    "slot": slot,
-                    "other_slot": other,
-                    "other_row": other_row,
+                    "slot": half[index][None, :] * n + vn,
+                    "other_slots": other_half[index][None, :, :] * n + vn[:, :, None],
+                    "other_rows": other_rows[index],
+                    "other_present": other_present[index],
                     "coef": coefs[index],
                 }
             )
-        self._derived = layers
-        return layers
+
+        # every VN's halves in order, for the decision
+        weight = np.bincount(cols, minlength=self.nb)
+        column_rows = [np.sort(rows[cols == col]) for col in range(self.nb)]
+        vn_all = np.arange(n)
+        vn_halves = {
+            "slot": np.arange(MAX_COLUMN_WEIGHT)[:, None] * n + vn_all[None, :],
+            "present": np.repeat(np.arange(MAX_COLUMN_WEIGHT)[:, None] < weight[None, :], z, axis=1),
+            "row": np.repeat(
+                np.array([[r[min(h, len(r) - 1)] for r in column_rows] for h in range(MAX_COLUMN_WEIGHT)]), z, axis=1
+            ),
+        }
+        self._derived = layers, vn_halves
+        return self._derived
 
     def layers(self):
-        return self._derive()
+        return self._derive()[0]
+
+    def vn_halves(self):
+        """Message slot, block row and presence of halves A, B and C of every VN, each (3, N)."""
+        return self._derive()[1]
+
+    @property
+    def slots(self):
+        return MAX_COLUMN_WEIGHT * self.n
 
     def H(self):
         h = np.zeros((self.mb * self.z, self.n), dtype=np.int64)
@@ -239,9 +287,15 @@ class Code:
 
     def syndrome(self, words):
         words = np.asarray(words)
+        position = np.arange(self.z)
         checks = []
-        for layer in self._derive():
-            products = gf.MUL[layer["coef"][None, None, :], words[..., layer["vn"]]]
+        for row in range(self.mb):
+            entries = [entry for entry in self.entries if entry[0] == row]
+            cols = np.array([col for _, col, _, _ in entries], dtype=np.int64)
+            shifts = np.array([shift for _, _, shift, _ in entries], dtype=np.int64)
+            coefs = np.array([coef for _, _, _, coef in entries], dtype=np.int64)
+            vn = cols[None, :] * self.z + (position[:, None] + shifts[None, :]) % self.z
+            products = gf.MUL[coefs[None, None, :], words[..., vn]]
             checks.append(np.bitwise_xor.reduce(products, axis=-1))
         return np.concatenate(checks, axis=-1)
 
@@ -258,6 +312,7 @@ class Code:
             "punct": self.punct,
             "shorten": self.shorten,
             "k0": list(self.k0),
+            **({"count": self.count} if self.count else {}),
             "entries": [list(entry) for entry in self.entries],
         }
 
@@ -272,10 +327,14 @@ class Code:
             shorten=data.get("shorten", 0),
             k0=data.get("k0", (0, 0, 0, 0)),
             name=data.get("name"),
+            count=data.get("count"),
         )
 
     def __repr__(self):
-        return f"Code({self.name or ''} Z={self.z} nb={self.nb} mb={self.mb} P={self.punct} S={self.shorten})"
+        return (
+            f"Code({self.name or ''} Z={self.z} nb={self.nb} mb={self.mb} P={self.punct} S={self.shorten} "
+            f"entries={len(self.entries)})"
+        )
 
 
 def load(name, directory=None):

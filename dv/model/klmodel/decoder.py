@@ -14,7 +14,8 @@ def decode(code, llr, iter_limit, offset, trace=False):
     With trace set, a fourth result holds for every frame a list of its
     iterations, each a dict with the iteration's decisions and syndrome weight
     and, per layer in processing order, the row, the VN of every edge as
-    (Z, dc), the uniform flag of every entry's other edge, the
+    (Z, dc), the uniform flags of every entry's first and second other edge
+    ("uniform", "uniform2", the second always set in a weight-2 column), the
     variable-to-check messages before the multiplication ("v2c") and the
     messages written back after the division ("c2v"), each as (sym, cost,
     found) with row position and entry as the leading axes.
@@ -31,18 +32,13 @@ def decode(code, llr, iter_limit, offset, trace=False):
         raise ValueError("the iteration limit is 1 to 30")
 
     layers = code.layers()
+    halves = code.vn_halves()
     shorten = code.shortened_mask()
-    slots = 2 * code.n
-    vn_all = np.arange(code.n)
-    slot_a = (vn_all // code.z) * 2 * code.z + vn_all % code.z
-    slot_b = slot_a + code.z
-    row_a = _lower_rows(code)
-    row_b = _upper_rows(code)
 
     icost = ems.intrinsic(llr).astype(np.int64)
-    r_sym = np.zeros((frames, slots, N_M), dtype=np.int64)
-    r_cost = np.zeros((frames, slots, N_M), dtype=np.int64)
-    r_found = np.full((frames, slots), N_M, dtype=np.int64)
+    r_sym = np.zeros((frames, code.slots, N_M), dtype=np.int64)
+    r_cost = np.zeros((frames, code.slots, N_M), dtype=np.int64)
+    r_found = np.full((frames, code.slots), N_M, dtype=np.int64)
     processed = np.zeros(code.mb, dtype=bool)
     alive = np.arange(frames)
 
@@ -55,17 +51,24 @@ def decode(code, llr, iter_limit, offset, trace=False):
         written = []
         for row, layer in enumerate(layers):
             vn = layer["vn"]
-            other = layer["other_slot"]
-            uniform = ~processed[layer["other_row"]]
+            others = layer["other_slots"]
+            # an absent second message or one of a layer not yet processed is uniform
+            uniform = ~processed[layer["other_rows"]] | ~layer["other_present"]
 
+            second = None
+            if layer["other_present"][:, 1].any():
+                other = others[..., 1]
+                second = (r_sym[:, other], r_cost[:, other], r_found[:, other], np.broadcast_to(uniform[:, 1], vn.shape))
+            other = others[..., 0]
             v_sym, v_cost, v_found = ems.vn_message(
                 icost[:, vn],
                 r_sym[:, other],
                 r_cost[:, other],
                 r_found[:, other],
-                np.broadcast_to(uniform, vn.shape),
+                np.broadcast_to(uniform[:, 0], vn.shape),
                 shorten[vn],
                 offset,
+                second,
             )
             p_sym = gf.MUL[v_sym, layer["coef"][:, None]]
             c_sym, c_cost, c_found = ems.check_node(p_sym, v_cost, offset)
@@ -81,27 +84,20 @@ def decode(code, llr, iter_limit, offset, trace=False):
                     {
                         "row": row,
                         "vn": vn,
-                        "uniform": uniform,
+                        "uniform": uniform[:, 0],
+                        "uniform2": uniform[:, 1],
                         "v2c": (v_sym, v_cost, v_found),
                         "c2v": (c_sym, c_cost, c_found),
                     }
                 )
 
-        a_uniform = ~processed[row_a]
-        b_uniform = ~processed[row_b]
-        decided = ems.decision(
-            icost,
-            r_sym[:, slot_a],
-            r_cost[:, slot_a],
-            r_found[:, slot_a],
-            a_uniform,
-            r_sym[:, slot_b],
-            r_cost[:, slot_b],
-            r_found[:, slot_b],
-            b_uniform,
-            shorten,
-            offset,
-        )
+        # argmin over every half of the VN, all final for this iteration
+        uniform = ~processed[halves["row"]] | ~halves["present"]
+        parts = [
+            (r_sym[:, slot], r_cost[:, slot], r_found[:, slot], flag) for slot, flag in zip(halves["slot"], uniform)
+        ]
+        third = parts[2] if halves["present"][2].any() else None
+        decided = ems.decision(icost, *parts[0], *parts[1], shorten, offset, third)
         syndrome_weight = code.syndrome_weight(decided)
 
         if trace:
@@ -114,6 +110,7 @@ def decode(code, llr, iter_limit, offset, trace=False):
                                 "row": entry["row"],
                                 "vn": entry["vn"],
                                 "uniform": entry["uniform"],
+                                "uniform2": entry["uniform2"],
                                 "v2c": tuple(part[index] for part in entry["v2c"]),
                                 "c2v": tuple(part[index] for part in entry["c2v"]),
                             }
@@ -143,16 +140,3 @@ def decode(code, llr, iter_limit, offset, trace=False):
         return decisions, iterations, weight, log
     return decisions, iterations, weight
 
-
-def _lower_rows(code):
-    rows = np.zeros(code.n, dtype=np.int64)
-    for col in range(code.nb):
-        rows[col * code.z : (col + 1) * code.z] = min(r for r, c, _, _ in code.entries if c == col)
-    return rows
-
-
-def _upper_rows(code):
-    rows = np.zeros(code.n, dtype=np.int64)
-    for col in range(code.nb):
-        rows[col * code.z : (col + 1) * code.z] = max(r for r, c, _, _ in code.entries if c == col)
-    return rows

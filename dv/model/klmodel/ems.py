@@ -77,10 +77,16 @@ def _truncate(costs):
     return sym, cost - cost[..., :1]
 
 
-def vn_message(icost, other_sym, other_cost, other_found, uniform, shorten, offset):
-    other = message_costs(other_sym, other_cost, other_found, offset, uniform)
-    costs = np.minimum(np.asarray(icost) + other, COST_MAX)
-    sym, cost = _truncate(costs)
+def vn_message(icost, other_sym, other_cost, other_found, uniform, shorten, offset, second=None):
+    """V->C message from the intrinsic costs and the other edges' messages.
+
+    second is the (sym, cost, found, uniform) of a weight-3 column's second
+    other message. The sum saturates once, after every term is added.
+    """
+    costs = np.asarray(icost) + message_costs(other_sym, other_cost, other_found, offset, uniform)
+    if second is not None:
+        costs = costs + message_costs(*second[:3], offset, second[3])
+    sym, cost = _truncate(np.minimum(costs, COST_MAX))
 
     shorten = np.asarray(shorten)[..., None]
     sym = np.where(shorten, _SHORT_SYM, sym)
@@ -207,11 +213,16 @@ def check_node(sym, cost, offset):
     )
 
 
-def decision(icost, a_sym, a_cost, a_found, a_uniform, b_sym, b_cost, b_found, b_uniform, shorten, offset):
+def decision(
+    icost, a_sym, a_cost, a_found, a_uniform, b_sym, b_cost, b_found, b_uniform, shorten, offset, third=None
+):
+    """Argmin of I + R_A + R_B (+ R_C as third), unsaturated, the lower symbol on ties."""
     posterior = (
         np.asarray(icost)
         + message_costs(a_sym, a_cost, a_found, offset, a_uniform)
         + message_costs(b_sym, b_cost, b_found, offset, b_uniform)
     )
+    if third is not None:
+        posterior = posterior + message_costs(*third[:3], offset, third[3])
     symbol = np.argmin(posterior, axis=-1)
     return np.where(np.asarray(shorten), 0, symbol)

@@ -73,14 +73,11 @@ def decode(code, llr, iter_limit):
         llr = llr[None]
     frames = llr.shape[0]
     layers = code.layers()
-    z = code.z
     shorten = code.shortened_mask()
 
     p_ch = channel_probabilities(llr, shorten)
-    messages = np.full((frames, 2 * code.n, Q), 1.0 / Q)
-    vn_all = np.arange(code.n)
-    slot_a = (vn_all // z) * 2 * z + vn_all % z
-    slot_b = slot_a + z
+    halves = code.vn_halves()
+    messages = np.full((frames, code.slots, Q), 1.0 / Q)
 
     alive = np.arange(frames)
     decisions = np.zeros((frames, code.n), dtype=np.int64)
@@ -89,10 +86,16 @@ def decode(code, llr, iter_limit):
 
     for iteration in range(1, iter_limit + 1):
         for layer in layers:
-            v2c = _normalize(p_ch[:, layer["vn"]] * messages[:, layer["other_slot"]])
-            messages[:, layer["slot"]] = check_node(v2c, layer["coef"])
+            # a weight-2 column's second other slot repeats its first, so it is masked
+            v2c = p_ch[:, layer["vn"]]
+            for other, present in zip(np.moveaxis(layer["other_slots"], -1, 0), layer["other_present"].T):
+                if present.any():
+                    v2c = v2c * np.where(present[:, None], messages[:, other], 1.0)
+            messages[:, layer["slot"]] = check_node(_normalize(v2c), layer["coef"])
 
-        posterior = np.log(p_ch + _FLOOR) + np.log(messages[:, slot_a]) + np.log(messages[:, slot_b])
+        posterior = np.log(p_ch + _FLOOR)
+        for slot, present in zip(halves["slot"], halves["present"]):
+            posterior = posterior + np.where(present[:, None], np.log(messages[:, slot]), 0.0)
         decided = np.argmax(posterior, axis=-1)
         decided[:, shorten] = 0
         syndrome_weight = code.syndrome_weight(decided)

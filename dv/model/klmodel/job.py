@@ -29,7 +29,10 @@ CODE_K0_01 = 0x04C
 CODE_K0_23 = 0x050
 CODE_CTRL = 0x054
 CODE_STATUS = 0x058
+CODE_COUNT = 0x05C
 CODE_ENTRY = 0x100
+CODE_ENTRY_HIGH = 0x300
+LOW_ENTRIES = 48
 RING_BASE_LO = 0x200
 RING_BASE_HI = 0x204
 RING_SIZE = 0x208
@@ -44,7 +47,7 @@ CPL_HEAD = 0x28C
 CPL_TAIL = 0x290
 CPL_CTRL = 0x294
 
-ID_VALUE = 0x4B4C0101
+ID_VALUE = 0x4B4C0102
 DEF_ITER_RESET = 10
 CNP_OFFSET_RESET = 3
 
@@ -228,8 +231,23 @@ def info_bytes(code):
     return ratematch.packed_length(6 * code.info_symbols)
 
 
+def entry_address(entry):
+    if entry < LOW_ENTRIES:
+        return CODE_ENTRY + 4 * entry
+    return CODE_ENTRY_HIGH + 4 * (entry - LOW_ENTRIES)
+
+
+def entry_index(address):
+    """Entry number of a CODE_ENTRY address, or None."""
+    if CODE_ENTRY <= address < CODE_ENTRY + 4 * LOW_ENTRIES:
+        return (address - CODE_ENTRY) // 4
+    if CODE_ENTRY_HIGH <= address < CODE_ENTRY_HIGH + 4 * (TABLE_ENTRIES - LOW_ENTRIES):
+        return LOW_ENTRIES + (address - CODE_ENTRY_HIGH) // 4
+    return None
+
+
 def code_register_values(code):
-    """CODE_DIM, CODE_RM, CODE_K0_01, CODE_K0_23 and the CODE_ENTRY words of a code."""
+    """CODE_DIM, CODE_RM, CODE_K0_01, CODE_K0_23 and the CODE_ENTRY words of a code (CODE_COUNT is code.count)."""
     dim = (code.z & 0x7F) | (code.nb & 0x1F) << 8 | (code.mb & 0xF) << 16
     rm = (code.punct & 0x1FF) | (code.shorten & 0x1FF) << 16
     k0_01 = (code.k0[0] & 0xFFF) | (code.k0[1] & 0xFFF) << 16
@@ -271,6 +289,7 @@ class CodeTable:
         self.dim = [0] * CODES
         self.rm = [0] * CODES
         self.k0 = [[0, 0] for _ in range(CODES)]
+        self.count = [0] * CODES
         self.entries = [[0] * TABLE_ENTRIES for _ in range(CODES)]
         self.valid = [False] * CODES
         self.reason = [0] * CODES
@@ -281,9 +300,10 @@ class CodeTable:
         z, nb, mb = _field(dim, 0, 7), _field(dim, 8, 5), _field(dim, 16, 4)
         k0 = [_field(self.k0[index][0], 0, 12), _field(self.k0[index][0], 16, 12)]
         k0 += [_field(self.k0[index][1], 0, 12), _field(self.k0[index][1], 16, 12)]
-        words = self.entries[index][: min(2 * nb, TABLE_ENTRIES)]
+        count = _field(self.count[index], 0, 7)
+        words = self.entries[index][: min(count or 2 * nb, TABLE_ENTRIES)]
         entries = [(_field(w, 0, 4), _field(w, 8, 5), _field(w, 16, 6), _field(w, 24, 6)) for w in words]
-        return Code(z, nb, mb, entries, punct=_field(rm, 0, 9), shorten=_field(rm, 16, 9), k0=k0)
+        return Code(z, nb, mb, entries, punct=_field(rm, 0, 9), shorten=_field(rm, 16, 9), k0=k0, count=count)
 
     def commit(self, index, name=None):
         if self.valid[index]:
@@ -302,6 +322,7 @@ class CodeTable:
         """Program and commit a code in one step, as a driver would."""
         self.dim[index], self.rm[index], k0_01, k0_23, entries = code_register_values(code)
         self.k0[index] = [k0_01, k0_23]
+        self.count[index] = code.count
         self.entries[index][: len(entries)] = entries
         return self.commit(index, code.name)
 
@@ -329,6 +350,7 @@ class Registers:
         CODE_K0_01: 0,
         CODE_K0_23: 0,
         CODE_STATUS: 0,
+        CODE_COUNT: 0,
         CPL_BASE_LO: 0,
         CPL_BASE_HI: 0,
         CPL_SIZE: 1,
@@ -349,7 +371,13 @@ class Registers:
         CPL_TAIL: 0x7FFF,
         CPL_CTRL: 0x1,
     }
-    CODE_MASKS = {CODE_DIM: 0x000F_1F7F, CODE_RM: 0x01FF_01FF, CODE_K0_01: 0x0FFF_0FFF, CODE_K0_23: 0x0FFF_0FFF}
+    CODE_MASKS = {
+        CODE_DIM: 0x000F_1F7F,
+        CODE_RM: 0x01FF_01FF,
+        CODE_K0_01: 0x0FFF_0FFF,
+        CODE_K0_23: 0x0FFF_0FFF,
+        CODE_COUNT: 0x7F,
+    }
     ENTRY_MASK = 0x3F3F_1F0F
     RING_MASKS = {RING_BASE_LO: 0xFFFF_FFE0, RING_BASE_HI: 0xFFFF_FFFF, RING_SIZE: 0xF, RING_HEAD: 0x7FFF, RING_CTRL: 0x1}
 
@@ -387,6 +415,8 @@ class Registers:
             return table.dim, select
         if address == CODE_RM:
             return table.rm, select
+        if address == CODE_COUNT:
+            return table.count, select
         return table.k0[select], 0 if address == CODE_K0_01 else 1
 
     def read(self, address):
@@ -394,8 +424,8 @@ class Registers:
         if address in self.CODE_MASKS:
             values, index = self._code_field(address, select)
             return values[index]
-        if CODE_ENTRY <= address < CODE_ENTRY + 4 * TABLE_ENTRIES:
-            return self.table.entries[select][(address - CODE_ENTRY) // 4]
+        if entry_index(address) is not None:
+            return self.table.entries[select][entry_index(address)]
         if address == CODE_STATUS:
             return int(self.table.valid[select]) | self.table.reason[select] << 4
         if address == CODE_VALID:
@@ -417,9 +447,9 @@ class Registers:
             if not self.table.valid[select]:
                 values, index = self._code_field(address, select)
                 values[index] = self.merge(values[index], data, strobe, self.CODE_MASKS[address])
-        elif CODE_ENTRY <= address < CODE_ENTRY + 4 * TABLE_ENTRIES:
+        elif entry_index(address) is not None:
             if not self.table.valid[select]:
-                index = (address - CODE_ENTRY) // 4
+                index = entry_index(address)
                 entries = self.table.entries[select]
                 entries[index] = self.merge(entries[index], data, strobe, self.ENTRY_MASK)
         elif address == CODE_CTRL:

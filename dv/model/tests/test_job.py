@@ -171,7 +171,7 @@ def test_iteration_limit_from_def_iter():
 
 def test_register_reset_values_and_masks():
     regs = Registers()
-    assert regs.read(job.ID) == 0x4B4C0101
+    assert regs.read(job.ID) == 0x4B4C0102
     assert regs.read(job.STATUS) == 1
     assert regs.read(job.DEF_ITER) == 10 and regs.read(job.CNP_OFFSET) == 3
     assert regs.read(job.IRQ_COALESCE) == 1 and regs.read(job.CPL_SIZE) == 1
@@ -206,8 +206,10 @@ def program(regs, index, code):
     dim, rm, k0_01, k0_23, entries = job.code_register_values(code)
     for address, value in ((job.CODE_DIM, dim), (job.CODE_RM, rm), (job.CODE_K0_01, k0_01), (job.CODE_K0_23, k0_23)):
         regs.write(address, value)
+    if code.count:
+        regs.write(job.CODE_COUNT, code.count)
     for entry, value in enumerate(entries):
-        regs.write(job.CODE_ENTRY + 4 * entry, value)
+        regs.write(job.entry_address(entry), value)
     regs.write(job.CODE_CTRL, job.CODE_COMMIT)
     return regs.read(job.CODE_STATUS)
 

@@ -408,7 +408,7 @@ def illegal_codes():
 
     result = {}
     for name, (data, reason) in codes.items():
-        if "count" not in data and len(data["entries"]) > 2 * data["nb"]:
+        if "count" not in data and len(data["entries"]) != 2 * data["nb"]:
             data["count"] = len(data["entries"])
         if "count" in data:
             data = {key: data[key] for key in ("z", "nb", "mb", "punct", "shorten", "k0", "count", "entries")}
