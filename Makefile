@@ -33,7 +33,6 @@ lint:
 # Testbenches run in parallel, one per core, and write below BUILD
 PYTEST_JOBS ?= auto
 test test-slow coverage: export KL_BUILD_DIR := $(abspath $(BUILD))
-test test-slow coverage: export KL_BUILD := $(abspath $(BUILD))
 
 # make ci runs each test once, in the target that dv/ci_targets.txt gives it
 CI_SPLIT ?=

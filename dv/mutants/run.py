@@ -161,7 +161,6 @@ def run_test(test, rtl_copy, work, timeout_s, testcase="", watchdog=None):
         "KL_MUTANT_RTL": str(rtl_copy),
         "KL_MUTANT_BUILD": str(work / "build"),
         "KL_MUTANT_REPORT": str(report),
-        "KL_BUILD": str(work / "build"),
         "KL_BUILD_DIR": str(work / "build"),
         "PYTHONPATH": os.pathsep.join([str(HERE), str(REPO / "tools")] + [env.get("PYTHONPATH", "")]),
     })

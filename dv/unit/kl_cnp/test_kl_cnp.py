@@ -25,7 +25,7 @@ MAX_DC = 12
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-BUILD = Path(os.environ.get("KL_BUILD", REPO / "build")) / "dv" / "kl_cnp"
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_cnp"
 SOURCES = ["rtl/kl_cnp.f"]
 
 

@@ -21,7 +21,7 @@ from test_kl_cnp import (  # noqa: F401
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-BUILD = Path(os.environ.get("KL_BUILD", REPO / "build")) / "dv" / "kl_cnp_props"
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_cnp_props"
 SOURCES = [
     "rtl/kl_cnp.f",
     "formal/kl_cnp_sched_props.sv",

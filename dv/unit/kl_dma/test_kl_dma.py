@@ -27,7 +27,7 @@ STALL_CYCLES = 5000
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-BUILD = Path(os.environ.get("KL_BUILD", REPO / "build")) / "dv" / "kl_dma"
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_dma"
 SOURCES = ["rtl/kl_dma.f"]
 
 READ_BASE = 0x0001_0000

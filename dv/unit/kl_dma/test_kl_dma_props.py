@@ -18,7 +18,7 @@ from test_kl_dma import (  # noqa: F401
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-BUILD = Path(os.environ.get("KL_BUILD", REPO / "build")) / "dv" / "kl_dma_props"
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_dma_props"
 SOURCES = ["rtl/kl_dma.f", "formal/kl_dma_rd_props.sv", "formal/kl_dma_wr_props.sv"]
 
 

@@ -20,7 +20,7 @@ FOUND_BITS = 5
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-BUILD = Path(os.environ.get("KL_BUILD", REPO / "build")) / "dv" / "kl_ecn"
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_ecn"
 SOURCES = ["rtl/kl_pkg.sv", "rtl/kl_cnp_pkg.sv", "rtl/kl_ecn.sv"]
 
 

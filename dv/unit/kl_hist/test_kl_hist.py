@@ -20,7 +20,7 @@ RSP_LIMIT = 16
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-BUILD = Path(os.environ.get("KL_BUILD", REPO / "build")) / "dv" / "kl_hist"
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_hist"
 SOURCES = ["rtl/kl_hist.f", "dv/unit/kl_hist/tb_kl_hist.sv"]
 
 

@@ -20,7 +20,7 @@ from test_kl_hist import DEFAULT_TESTS, SMALL, SMALL_TESTS
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-BUILD = Path(os.environ.get("KL_BUILD", REPO / "build")) / "dv" / "kl_hist_props"
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_hist_props"
 SOURCES = ["rtl/kl_hist.f", "dv/unit/kl_hist/tb_kl_hist.sv", "formal/kl_hist_props.sv", "formal/kl_hist_lemmas.sv"]
 
 

@@ -29,7 +29,7 @@ ST_ABORTED = 7
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-BUILD = Path(os.environ.get("KL_BUILD", REPO / "build")) / "dv" / "kl_ratematch"
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_ratematch"
 SOURCES = ["rtl/kl_ratematch.f"]
 
 

@@ -11,7 +11,7 @@ from test_kl_ratematch import abort, back_to_back, read_errors, receive_codes, s
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-BUILD = Path(os.environ.get("KL_BUILD", REPO / "build")) / "dv" / "kl_ratematch_props"
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_ratematch_props"
 SOURCES = ["rtl/kl_ratematch.f", "formal/kl_ratematch_rx_props.sv", "formal/kl_ratematch_softbuf_props.sv"]
 
 

@@ -23,7 +23,7 @@ ST_ABORTED = 7
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-BUILD = Path(os.environ.get("KL_BUILD", REPO / "build")) / "dv" / "kl_unload"
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_unload"
 SOURCES = ["rtl/kl_unload.f"]
 
 

@@ -11,7 +11,7 @@ from test_kl_unload import full_rate, mixed, sizes  # noqa: F401
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-BUILD = Path(os.environ.get("KL_BUILD", REPO / "build")) / "dv" / "kl_unload_props"
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_unload_props"
 SOURCES = ["rtl/kl_unload.f", "formal/kl_unload_props.sv"]
 
 
