@@ -42,9 +42,10 @@ CI_TARGET = $(if $(CI_SPLIT),--ci-target=$@)
 test:
 	$(PYTEST) -n $(PYTEST_JOBS) -m "not slow and not verilator" $(CI_TARGET) $(TESTS)
 
-# The long tests: the 200-frame acceptance run, the throughput run and the rest of the top level
+# The long tests: the 200-frame acceptance run, the throughput run, the rest of the top level,
+# and the unit testbenches that have a run forced onto Verilator
 test-slow:
-	$(PYTEST) -n $(PYTEST_JOBS) -m "slow and not verilator" $(TESTS)
+	$(PYTEST) -n $(PYTEST_JOBS) -m "slow or verilator" $(TESTS)
 
 elab:
 	$(ELAB_CMD)

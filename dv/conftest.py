@@ -56,11 +56,11 @@ def pytest_configure(config):
     config.addinivalue_line(
         "markers", "known_issue(reason): a known failure, reported as xfail without failing the run"
     )
-    config.addinivalue_line("markers", "slow: long test, left out of make test")
+    config.addinivalue_line("markers", "slow: long test, run by make test-slow only")
     config.addinivalue_line("markers", "unit: unit-level testbench")
     config.addinivalue_line("markers", "top: top-level testbench")
     config.addinivalue_line(
-        "markers", "verilator: a unit testbench forced onto Verilator, left out of every make target"
+        "markers", "verilator: a unit testbench forced onto Verilator, run by make test-slow only"
     )
 
 
