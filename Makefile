@@ -39,7 +39,10 @@ CI_SPLIT ?=
 ci: CI_SPLIT := 1
 CI_TARGET = $(if $(CI_SPLIT),--ci-target=$@)
 
+TEST_START := $(BUILD)/test.start
 test:
+	mkdir -p $(BUILD)
+	touch $(TEST_START)
 	$(PYTEST) -n $(PYTEST_JOBS) -m "not slow and not verilator" $(CI_TARGET) $(TESTS)
 
 # The long tests: the 200-frame acceptance run, the throughput run, the rest of the top level,
@@ -58,6 +61,10 @@ ci: lint test elab coverage formal mutants
 # cover points of both targets' runs
 COVERAGE_MIN := 90
 COVERAGE_DIR := $(BUILD)/coverage
+
+# Under the split, make test ran its share of the top level just before, so its cover
+# files count from make test's start stamp. Older files of the build folder never count.
+COVER_START = $(if $(CI_SPLIT),$(TEST_START),$(COVERAGE_DIR)/start)
 coverage:
 	@command -v lcov > /dev/null || { echo "coverage: lcov is not installed"; exit 1; }
 	rm -rf $(COVERAGE_DIR)
@@ -78,7 +85,7 @@ coverage:
 	echo "coverage: RTL lines $$lines %, branches $$branches %, minimum $(COVERAGE_MIN) %"; \
 	awk -v l=$$lines -v b=$$branches -v m=$(COVERAGE_MIN) 'BEGIN { exit !(l >= m && b >= m) }' \
 	  || { echo "coverage: below $(COVERAGE_MIN) %"; exit 1; }
-	python3 dv/top/cover_report.py $(BUILD)/top | tee $(COVERAGE_DIR)/cover_points.txt
+	python3 dv/top/cover_report.py --since $(COVER_START) $(BUILD)/top | tee $(COVERAGE_DIR)/cover_points.txt
 
 # Every proof job in parallel, one per core; a job passes only on SymbiYosys's own PASS
 FORMAL_JOBS := $(wildcard formal/*.sby)
