@@ -77,22 +77,25 @@ class WriteSeq(RegSequence):
 class ProgramCodeSeq(RegSequence):
     """Selects a table entry, writes the code and commits it, then waits for the check to end."""
 
-    def __init__(self, env, index, code, commit=True):
+    def __init__(self, env, index, code, commit=True, count=None):
         super().__init__("program_code", env)
         self.index = index
         self.code = code
         self.commit = commit
+        self.count = count
         self.status = None
 
     async def body(self):
         dim, rm, k0_01, k0_23, entries = job.code_register_values(self.code)
+        count = self.code.count if self.count is None else self.count
         await self.write(job.CODE_SEL, self.index)
         await self.write(job.CODE_DIM, dim)
         await self.write(job.CODE_RM, rm)
         await self.write(job.CODE_K0_01, k0_01)
         await self.write(job.CODE_K0_23, k0_23)
+        await self.write(job.CODE_COUNT, count)
         for number, value in enumerate(entries):
-            await self.write(job.CODE_ENTRY + 4 * number, value)
+            await self.write(job.entry_address(number), value)
         if self.commit:
             await self.write(job.CODE_CTRL, job.CODE_COMMIT)
             self.status = await wait_not_busy(self)
