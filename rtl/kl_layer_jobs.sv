@@ -168,11 +168,11 @@ module kl_layer_jobs
   // entry table
   // The column's last entry in layer order is its highest half, C in a weight-3 column.
   always_comb begin
-    arriving.col      = entry_rsp.entry.col;
-    arriving.shift    = entry_rsp.entry.shift;
-    arriving.coef     = entry_rsp.entry.coef;
-    arriving.half     = entry_rsp.link.half;
-    arriving.three    = entry_rsp.link.three;
+    arriving.col = entry_rsp.entry.col;
+    arriving.shift = entry_rsp.entry.shift;
+    arriving.coef = entry_rsp.entry.coef;
+    arriving.half = entry_rsp.link.half;
+    arriving.three = entry_rsp.link.three;
     arriving.other_lo = entry_rsp.link.other_lo;
     arriving.other_hi = entry_rsp.link.other_hi;
     arriving.upper    = entry_rsp.link.three ? entry_rsp.link.half == KL_HALF_C :
@@ -247,7 +247,10 @@ module kl_layer_jobs
   // the row weights add up to the code's entry count
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == LOAD_FETCH && walk_done |-> CountBits'(walk_sum_q) == entries_q)
-  else $error("kl_layer_jobs: row weights add up to %0d, the code has %0d entries", walk_sum_q, entries_q);
+  else
+    $error(
+        "kl_layer_jobs: row weights add up to %0d, the code has %0d entries", walk_sum_q, entries_q
+    );
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -99,6 +99,12 @@ module kl_layer_sched
     $error("kl_layer_sched: the interleave is written for two decoder slots");
   end
 
+  // the syndrome countdown is the longest, with a table of 72 entries at Z = 64
+  if (DEC_WRITE_AT + int'(LastOut[MAX_RW]) + MAX_ENTRIES * WORDS_PER_COL + SynPipe >= (1 << CD_BITS))
+  begin : g_countdown_check
+    $error("kl_layer_sched: countdowns of %0d bits are too short", CD_BITS);
+  end
+
   function automatic kl_cd_t count_down(kl_cd_t value);
     return value == '0 ? '0 : value - 1'b1;
   endfunction
@@ -412,10 +418,12 @@ module kl_layer_sched
     assign first_wait = syn_term > start_term ? syn_term : start_term;
     // A weight-3 edge waits for the later of its two other layers
     assign edge_read = CD_BITS'(MSG_READ_AT) + CD_BITS'({eng_fetch_k_q[slot], BEAT_BITS'(0)});
-    assign lo_term = processed_pad[slot][eng_other_q[slot]] ?
-        excess(land_pad[slot][eng_other_q[slot]], edge_read) : '0;
-    assign hi_term = eng_three_q[slot] && processed_pad[slot][eng_other2_q[slot]] ?
-        excess(land_pad[slot][eng_other2_q[slot]], edge_read) : '0;
+    assign lo_term = processed_pad[slot][eng_other_q[slot]] ? excess(
+        land_pad[slot][eng_other_q[slot]], edge_read
+    ) : '0;
+    assign hi_term = eng_three_q[slot] && processed_pad[slot][eng_other2_q[slot]] ? excess(
+        land_pad[slot][eng_other2_q[slot]], edge_read
+    ) : '0;
     assign edge_term = hi_term > lo_term ? hi_term : lo_term;
 
     // We register the wait of the syndrome terms taken on the walk's first edge and apply it

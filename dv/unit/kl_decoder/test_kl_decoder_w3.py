@@ -1,0 +1,225 @@
+# Codes with column weight 3 on the decoder core, bit for bit against the model
+import os
+from pathlib import Path
+
+import cocotb
+import numpy as np
+import pytest
+from cocotb.triggers import FallingEdge, ReadOnly
+
+import kl_sim
+from klmodel import channel, encoder
+from test_kl_decoder import (
+    CLK_NS, CONTEXTS, ST_ABORTED, ST_OK, Job, check_results, codeword_llrs, model_results, noise_llrs, seed,
+    setup,
+)
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[2]
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build" / "dv")) / "kl_decoder"
+SOURCES = ["rtl/kl_decoder.f"]
+
+W3_CODES = ["w3_n192_r12", "w3_n384_r13", "w3_mixed_rw12", "w3_c1", "w3_z64"]
+
+
+class LayerWatch:
+    """Counts the layer's weight-3 events: passes that read two other halves, scoreboard
+    waits on a half-C write, and passes held back by the syndrome guard."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.layer = dut.u_layer
+        self.front_pairs = 0
+        self.back_pairs = 0
+        self.half_c_waits = 0
+        self.guard_holds = 0
+        cocotb.start_soon(self.watch())
+
+    async def watch(self):
+        front = self.layer.fe_msg_en2
+        back = self.layer.be_msg_en2
+        half_c = self.layer.u_sched.cover_wait_half_c
+        guard = self.layer.u_sched.cover_syn_guard
+        while True:
+            await FallingEdge(self.dut.clk)
+            await ReadOnly()
+            self.front_pairs += int(front.value)
+            self.back_pairs += int(back.value)
+            self.half_c_waits += int(half_c.value)
+            self.guard_holds += int(guard.value)
+
+    def log(self, log):
+        log.info("two-half reads: %d message path, %d decision path; half-C waits %d; syndrome guard holds %d",
+                 self.front_pairs, self.back_pairs, self.half_c_waits, self.guard_holds)
+
+
+def clean_llrs(code, rng):
+    info = rng.integers(0, 64, size=code.info_symbols)
+    bits = channel.symbol_bits(encoder.encode(code, info))
+    return channel.plain_soft(code, np.where(bits == 0, 60, -60))
+
+
+# tests
+@cocotb.test(timeout_time=400_000 * CLK_NS, timeout_unit="ns")
+async def w3_noise_sweep(dut):
+    """Frames of every weight-3 code over a range of noise levels, two in flight at a time."""
+    env, codes = await setup(dut, W3_CODES)
+    watch = LayerWatch(dut)
+    nrng = np.random.default_rng(seed() + 21)
+    jobs = []
+    for index, code in codes.items():
+        for ebn0 in (1.5, 3.0, 4.5):
+            llr = codeword_llrs(code, 1, ebn0, nrng, gain=1 + index % 2)[0]
+            jobs.append(Job(index, code, llr, 8, nrng.integers(0, 12)))
+    model_results(jobs)
+    await env.run_jobs(jobs, 380_000)
+    check_results(jobs, dut._log)
+    dut._log.info("iterations seen: %s", sorted({job.expected["iters"] for job in jobs}))
+    watch.log(dut._log)
+    assert watch.front_pairs and watch.back_pairs, "no pass read two other halves"
+    assert watch.half_c_waits, "no pass waited for a half-C write"
+
+
+@cocotb.test(timeout_time=100_000 * CLK_NS, timeout_unit="ns")
+async def w3_noise_free(dut):
+    """Clean codewords of every weight-3 code decode in one iteration."""
+    env, codes = await setup(dut, W3_CODES)
+    nrng = np.random.default_rng(seed() + 22)
+    jobs = [Job(index, code, clean_llrs(code, nrng), 10, 8) for index, code in codes.items()]
+    model_results(jobs)
+    assert all(job.expected["iters"] == 1 and job.expected["status"] == ST_OK for job in jobs)
+    await env.run_jobs(jobs, 90_000)
+    check_results(jobs, dut._log)
+
+
+@cocotb.test(timeout_time=250_000 * CLK_NS, timeout_unit="ns")
+async def w2_w3_interleave(dut):
+    """Weight-2 and weight-3 frames alternating, so the two decoder slots interleave the
+    two kinds layer by layer."""
+    env, codes = await setup(dut, ["n192_r12", "w3_n192_r12", "n384_r56", "w3_c1"])
+    nrng = np.random.default_rng(seed() + 23)
+    jobs = []
+    for repeat in range(3):
+        for index in (0, 1, 2, 3):
+            code = codes[index]
+            if repeat == 2:
+                llr = noise_llrs(code, 1, nrng)[0]
+            else:
+                llr = codeword_llrs(code, 1, 2.0 + repeat, nrng)[0]
+            jobs.append(Job(index, code, llr, 6, 10 + repeat))
+    model_results(jobs)
+    env.data_ready_rate = 0.8
+    await env.run_jobs(jobs, 240_000)
+    check_results(jobs, dut._log)
+    assert env.most_running >= 2, "the two decoder slots never held frames at the same time"
+
+
+@cocotb.test(timeout_time=150_000 * CLK_NS, timeout_unit="ns")
+async def w3_row_weight_12_then_3(dut):
+    """The mixed code with a row of weight 12 and a weight-3 code with rows of weight 3, back to back."""
+    env, codes = await setup(dut, ["w3_mixed_rw12", "w3_n384_r13"])
+    nrng = np.random.default_rng(seed() + 24)
+    jobs = []
+    for repeat in range(3):
+        for index in (0, 1):
+            llr = codeword_llrs(codes[index], 1, 1.5 + 0.75 * repeat, nrng)[0]
+            jobs.append(Job(index, codes[index], llr, 6, 20 + repeat))
+    model_results(jobs)
+    env.data_ready_rate = 0.7
+    env.req_ready_rate = 0.5
+    await env.run_jobs(jobs, 140_000)
+    check_results(jobs, dut._log)
+
+
+@cocotb.test(timeout_time=120_000 * CLK_NS, timeout_unit="ns")
+async def c1_alone_and_interleaved(dut):
+    """The review's C-1 code: one frame at a time, where the syndrome guard holds the next
+    iteration, then beside a weight-2 frame. The layer's assertion checks that no decision
+    write meets the slot's syndrome reads."""
+    env, codes = await setup(dut, ["w3_c1", "n192_r12"])
+    watch = LayerWatch(dut)
+    nrng = np.random.default_rng(seed() + 25)
+    code = codes[0]
+    alone = [
+        Job(0, code, noise_llrs(code, 1, nrng)[0], 4, 6),
+        Job(0, code, codeword_llrs(code, 1, 3.0, nrng)[0], 10, 6),
+    ]
+    beside = [
+        Job(0, code, noise_llrs(code, 1, nrng)[0], 5, 6),
+        Job(1, codes[1], noise_llrs(codes[1], 1, nrng)[0], 8, 6),
+        Job(0, code, codeword_llrs(code, 1, 2.5, nrng)[0], 10, 6),
+    ]
+    model_results(alone + beside)
+    for job in alone:
+        await env.run_jobs([job], 30_000)
+    await env.run_jobs(beside, 60_000)
+    check_results(alone + beside, dut._log)
+    watch.log(dut._log)
+    assert watch.guard_holds, "the syndrome guard never held a pass"
+
+
+@cocotb.test(timeout_time=200_000 * CLK_NS, timeout_unit="ns")
+async def w3_convergence_spread(dut):
+    """Weight-3 frames that converge at many iterations, so early stop drops the next
+    iteration's passes in mid-flight."""
+    env, codes = await setup(dut, ["w3_n192_r12"])
+    nrng = np.random.default_rng(seed() + 26)
+    code = codes[0]
+    jobs = []
+    for ebn0 in np.linspace(1.6, 2.4, 6):
+        for frame in codeword_llrs(code, 2, ebn0, nrng):
+            jobs.append(Job(0, code, frame, 20, 4))
+    model_results(jobs)
+    await env.run_jobs(jobs, 180_000)
+    check_results(jobs, dut._log)
+    iters = sorted({job.expected["iters"] for job in jobs})
+    dut._log.info("iterations seen: %s", iters)
+    assert len(iters) >= 4, f"only iteration counts {iters} were exercised"
+
+
+@cocotb.test(timeout_time=120_000 * CLK_NS, timeout_unit="ns")
+async def w3_abort_mid_decode(dut):
+    """Weight-3 frames aborted in mid-decode and while their entries are read, each
+    followed by frames that must match the model."""
+    env, codes = await setup(dut, ["w3_c1", "w3_n192_r12"])
+    nrng = np.random.default_rng(seed() + 27)
+    victims = [Job(0, codes[0], noise_llrs(codes[0], 1, nrng)[0], 30, 6),
+               Job(1, codes[1], noise_llrs(codes[1], 1, nrng)[0], 30, 6)]
+    neighbour = Job(1, codes[1], codeword_llrs(codes[1], 1, 2.5, nrng)[0], 10, 6)
+    after = [Job(0, codes[0], codeword_llrs(codes[0], 1, 3.0, nrng)[0], 10, 6),
+             Job(1, codes[1], codeword_llrs(codes[1], 1, 3.0, nrng)[0], 10, 6)]
+    jobs = [victims[0], neighbour, after[0], victims[1], after[1]]
+    model_results(jobs)
+
+    await env.run_jobs(jobs[:3], 60_000, abort_after=(victims[0], 1700))
+    await env.run_jobs(jobs[3:], 40_000, abort_after=(victims[1], 3))
+    for victim in victims:
+        req = victim.result["req"]
+        assert req["status"] == ST_ABORTED and req["write"] == 0, f"aborted job answered {req}"
+        assert victim.result["data"] is None
+    assert sorted(env.free_ctx) == list(range(CONTEXTS)), f"contexts still held: {env.free_ctx}"
+    check_results(jobs, dut._log, aborted=victims)
+
+
+# builds
+def run(name, sim=None):
+    kl_sim.run_cocotb(
+        toplevel="kl_decoder",
+        sources=SOURCES,
+        test_module="test_kl_decoder_w3",
+        test_dir=HERE,
+        build_dir=BUILD / name,
+        seed=7,
+        sim=sim,
+        timeout_s=3000,
+    )
+
+
+@pytest.mark.unit
+def test_kl_decoder_w3():
+    run("w3")
+
+
+@pytest.mark.unit
+def test_kl_decoder_w3_verilator():
+    run("w3_verilator", sim="verilator")
