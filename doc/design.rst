@@ -57,9 +57,11 @@ column c, shift s, coefficient h) connects check row ``r * Z + i`` to variable
 node (VN) ``c * Z + ((i + s) mod Z)`` with coefficient h, for i = 0 to Z-1.
 A check row's equation is ``sum over its entries of h * x_v = 0`` over GF(64).
 
-Every column has exactly two entries, in two different block rows, so a code
-has ``2 * nb`` entries. The parity part is the last ``mb`` block columns and is
-block dual-diagonal with wrap. Parity column j (0 <= j < mb-1) has entries in
+An information column has two or three entries, each in a different block row,
+and a code may mix the two weights. The parity part is the last ``mb`` block
+columns, each with exactly two entries, and is block dual-diagonal with wrap.
+A code therefore has between ``2 * nb`` and 72 entries, and the code table
+carries their count. Parity column j (0 <= j < mb-1) has entries in
 rows j and j+1, and parity column mb-1 has entries in rows mb-1 and 0. All
 parity entries have shift 0.
 
@@ -122,25 +124,30 @@ Schedule
 ~~~~~~~~
 
 Decoding is layered. The layers are the block rows, processed in order 0 to
-mb-1, and one pass over all layers is one iteration. Each VN has two edges, one
-per block row that holds its column. For an edge e of VN v, the other edge of v
-is called e'. The stored check-to-variable message of every edge starts
-uniform for a new frame and becomes real when its layer is first processed.
+mb-1, and one pass over all layers is one iteration. Each VN has two or three
+edges, one per block row that holds its column. For an edge e of VN v, the
+other edges of v are called e' and e'', with e' in the lower block row, and a
+VN of weight 2 has no e''. The stored check-to-variable message of every edge
+starts uniform for a new frame and becomes real when its layer is first
+processed.
 
 Processing layer r replaces, for every check row of the layer and every edge e
 of that row at once, the message ``R_e`` with a new one computed from the
 variable-to-check messages of the row. The variable-to-check message of edge e
-is computed from the intrinsic costs of its VN and ``R_e'``. Because the two
-edges of a VN are in different layers, no VN appears twice in a layer, and the
-rows of a layer are independent.
+is computed from the intrinsic costs of its VN and ``R_e'`` and ``R_e''``.
+Because the edges of a VN are in different layers, no VN appears twice in a
+layer, and the rows of a layer are independent.
 
 Variable-to-check message
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 For edge e of VN v:
 
-1. ``c(a) = min(255, I(a) + R_e'(a))`` for all 64 symbols, where ``R_e'(a)``
-   is the cost the other edge's message gives to a (0 when it is uniform).
+1. ``c(a) = min(255, I(a) + R_e'(a) + R_e''(a))`` for all 64 symbols, where
+   ``R_e'(a)`` is the cost the message of e' gives to a (0 when it is uniform),
+   and likewise ``R_e''(a)``, which is 0 for a VN of weight 2. The sum
+   saturates once, after all three terms are added. For example, with
+   ``I(a) = 200``, ``R_e'(a) = 100`` and a uniform ``R_e''``, c(a) is 255.
 2. Sort the 64 pairs (a, c(a)) by cost and then by symbol, both ascending,
    and keep the first 16.
 3. Subtract the first kept cost from every kept cost.
@@ -215,10 +222,11 @@ Decision
 At the end of every iteration the decision of VN v is the symbol with the
 lowest a-posteriori cost
 
-``P(a) = I(a) + R_A(a) + R_B(a)``
+``P(a) = I(a) + R_A(a) + R_B(a) + R_C(a)``
 
-summed without saturation (10 bits), where R_A and R_B are the two stored
-messages of v, with ties to the lower symbol. A shortened VN's decision is 0.
+summed without saturation (10 bits), where R_A, R_B and R_C are the stored
+messages of v in its lowest, next and third block row (``R_C = 0`` for a VN of
+weight 2), with ties to the lower symbol. A shortened VN's decision is 0.
 
 Syndrome, early stop and iteration count
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -363,25 +371,37 @@ rotator in each direction connects banks to lanes.
 Memory              Contents                                     Size
 ==================  ===========================================  ====================
 LLR context (3)     6 soft LLRs (48 bits) per VN                 3 x 18,432 bits
-Message RAM         message of each edge, halves A and B,        2 x 768 x 229 bits
+Message RAM         message of each edge, halves A, B and C,     3 x 768 x 229 bits
                     two decoder slots
 Decisions (2)       one symbol per VN                            2 x 2,304 bits
 Output buffer       information symbols of the unloading frame   1,920 bits
 ==================  ===========================================  ====================
 
-Each VN has two edges in two different block rows. The message of the edge in
-the lower-numbered block row is kept in half A and the other in half B, at the
-same address, so a pass that works on A edges reads B and writes A, and the
-other way round. Every half of every bank then sees at most three accesses in
-a 16-cycle edge slot (the other-edge read for the message path, the write of
-the new message and the other-edge read for the decision), and each has a
-fixed time slot, so the message RAMs are single-port.
+The edges of a VN are kept at the VN's address in three message halves, by
+block row: the edge in the column's lowest block row in half A, the next in
+half B and a third, if there is one, in half C. A weight-2 column leaves its C
+word unused. A pass on an edge reads the column's other one or two halves and
+writes its own, so a pass on an A edge of a weight-3 column reads B and C and
+writes A. Two halves are read in the same cycle at the same bank word, because
+they are separate RAMs. Every half of every bank then sees at most three
+accesses in a 16-cycle edge slot (the other-edge read for the message path,
+the write of the new message and the other-edge read for the decision), and
+each has a fixed time slot, so the message RAMs are single-port.
+
+The commit gives every base entry its half, a flag for a weight-3 column and
+the block rows of the column's other entries, and the decoder copies them into
+the slot's entry table with the entry. kl_layer looks nothing up at pass time.
+The decision is written by the column's last edge in layer order, the one in
+half C of a weight-3 column and in half B otherwise.
 
 No memory is cleared. A frame keeps one flag per layer that says whether the
 layer has been processed for this frame, and a message read from a layer that
-has not is passed on as uniform. A pass killed at its frame's end or by an
-abort reads nothing, so its other-edge message is passed on as uniform too,
-because the RAM output still holds an older word.
+has not is passed on as uniform. This holds for every half, so in the first
+iteration a pass on the B edge of a weight-3 column gets a real message from A
+and a uniform one from C. A pass killed at its frame's end or by an abort reads
+nothing, so its other-edge messages are passed on as uniform too, because the
+RAM output still holds an older word. A weight-2 column's second message is
+always uniform.
 
 An abort of a decoding frame acts at the next pass issue. The issue gate sees
 only registered stop conditions, so a pass that issues in the cycle the abort
@@ -406,13 +426,14 @@ Unit            Behaviour at its ports
 kl_intrinsic    Takes six LLRs per lane on beat 0 of a 16-beat edge slot and
                 gives the costs of symbols 4b to 4b+3 on beat b, starting
                 ``INTR_LATENCY`` cycles after beat 0.
-kl_vnu          Message path: takes the cost beats, the other edge's message
-                with its uniform flag and the shortened flag (sampled on beat
-                0), and gives the variable-to-check message as 16 pairs, best
-                first, starting ``VNU_MSG_LATENCY`` cycles after beat 0.
-                Decision path: takes the cost beats, the new and the other
-                message and gives the decision ``VNU_DEC_LATENCY`` cycles
-                after beat 0.
+kl_vnu          Message path: takes the cost beats, the two other edges'
+                messages with their uniform flags and the shortened flag
+                (sampled on beat 0), and gives the variable-to-check message
+                as 16 pairs, best first, starting ``VNU_MSG_LATENCY`` cycles
+                after beat 0. Decision path: takes the cost beats, the new
+                message and the two other messages and gives the decision
+                ``VNU_DEC_LATENCY`` cycles after beat 0. A weight-2 column's
+                second other message comes with its uniform flag set.
 kl_perm         Multiplies the symbol of every pair by the pass coefficient
                 toward the check node and divides on the way back,
                 ``PERM_LATENCY`` cycles each way.
@@ -497,6 +518,43 @@ at issue rather than inside the CNP, and every output keeps its fixed time and
 so its RAM time slot. The table counts each store's age from its accept. A store that has never held a row sits at the saturated age, so it raises no start flag when first taken. When
 the age reaches a unit's start time for that weight, the unit's sequencer in
 kl_cnp_sched takes up the row and drives the unit's commands to all 16 lanes.
+
+Pass scheduler
+~~~~~~~~~~~~~~
+
+kl_layer_sched walks each decoder slot's layers in order, Z/16 passes a
+layer, and keeps one countdown per slot and block row to the landing of the
+last message write in flight from that row's passes. Every half of a column is
+written only by the passes of its own block row, so the countdown of a row
+covers every half that the row writes, whatever the column's weight. A pass
+reads the other halves of edge k at ``MSG_READ_AT + 16k`` cycles after its
+issue, and it is ready when each of these reads falls after the countdowns of
+both of the edge's other block rows (``other_lo`` and ``other_hi``) have run
+out. A weight-2 edge has one other row. The readiness walk looks at one edge a
+cycle and keeps the longest wait, so a VN in three layers can make a pass wait
+for either of two earlier layers. The decision reads come later than the
+message reads of the same pass, so the same wait covers them.
+
+When the last decision write of a slot's iteration has landed, its syndrome
+pass reads the decisions, one entry per cycle for E/16 cycles, up to 66 for the
+largest legal code (w3_c1, with 66 entries at Z = 16). The slot meanwhile starts
+its next iteration. A pass of the next iteration issues only when its first
+decision write will land after the syndrome pass has read every decision,
+which the scheduler works out from the pass's row weight and a fixed pipeline
+allowance of 10 cycles. In a weight-3 code two layers may share only a parity
+column, so the next iteration's first layer can be ready as soon as the last
+layer's input has ended. In w3_c1, for example, the first decision write of
+layer 0 would then land 16 cycles after the last one of layer 5 and meet a
+66-cycle syndrome pass, and the guard holds the pass instead.
+
+The throughput of a code follows from its E cycles of CNP input per iteration
+and frame. w3_n192_r12 has 15 entries of Z = 32 (E = 480), so six iterations
+take at least 2,880 cycles, and we measure 2,926 cycles per frame with two
+frames in flight. w3_c1 has E = 1,056 and a floor of 6,336 cycles, and we
+measure 7,790. At Z = 16 a layer is a single pass, so the waits between the
+three layers of a VN and the syndrome guard are no longer hidden behind the
+other slot's passes. No target is set for codes of column weight 3, and the
+3,600-cycle target stays on n192_r12, which keeps its 2,352 cycles.
 
 Job queue
 ---------

@@ -1,4 +1,5 @@
-# Cycles per frame of the decoder core at six iterations, for the weight-12 and the weight-6 code
+# Cycles per frame of the decoder core at six iterations, for the weight-12 and the weight-6 code,
+# and the figures of two codes with column weight 3
 import json
 import os
 from pathlib import Path
@@ -55,11 +56,24 @@ async def cycles_per_frame(dut):
     assert figures["n192_r12"] <= 3600, f"n192_r12: {figures['n192_r12']:.0f} cycles per frame, the target is 3600"
 
 
+@cocotb.test(timeout_time=600_000 * CLK_NS, timeout_unit="ns")
+async def cycles_per_frame_w3(dut):
+    """w3_n192_r12 (row weight 5) and the review's C-1 code (Z = 16, row weight 11), reported without a target."""
+    env, codes = await setup(dut, ["w3_n192_r12", "w3_c1"])
+    rng = np.random.default_rng(seed() + 12)
+    figures = {}
+    for index, code in codes.items():
+        figures[code.name] = await measure(dut, env, codes, index, FRAMES, rng)
+    Path(os.environ["KL_RATE_OUT_W3"]).write_text(json.dumps(figures))
+
+
 @pytest.mark.unit
 def test_kl_decoder_rate():
     out = BUILD / "rate" / "rate.json"
+    out_w3 = BUILD / "rate" / "rate_w3.json"
     out.parent.mkdir(parents=True, exist_ok=True)
     out.unlink(missing_ok=True)
+    out_w3.unlink(missing_ok=True)
     kl_sim.run_cocotb(
         toplevel="kl_decoder",
         sources=SOURCES,
@@ -67,10 +81,11 @@ def test_kl_decoder_rate():
         test_dir=HERE,
         build_dir=BUILD / "rate",
         seed=7,
-        testcase="cycles_per_frame",
+        testcase=["cycles_per_frame", "cycles_per_frame_w3"],
         timeout_s=3000,
-        extra_env={"KL_RATE_OUT": str(out)},
+        extra_env={"KL_RATE_OUT": str(out), "KL_RATE_OUT_W3": str(out_w3)},
     )
     figures = json.loads(out.read_text())
+    figures.update(json.loads(out_w3.read_text()))
     for name, cycles in figures.items():
         print(f"{name}: {cycles:.0f} cycles per frame at {ITERATIONS} iterations")
