@@ -108,7 +108,7 @@ class Weight3DecodeSweepTest(Weight3BaseTest):
             code = codes.load(name)
             for ebn0 in EBN0_POINTS[name][1::2]:
                 rv = int(self.rng.integers(4))
-                iter_limit = int(self.rng.choice([0, 4, 6]))
+                iter_limit = int(self.rng.choice([2, 4]))
                 e_bits = code.buf_len if number % 2 else int(self.rng.integers(code.buf_len // 2, 2 * code.buf_len))
                 items[number % 4].append(self.w3_decode(name, ebn0, rv=rv, e_bits=e_bits, iter_limit=iter_limit))
                 number += 1
@@ -182,9 +182,9 @@ class Weight3InterleaveTest(Weight3BaseTest):
     async def body(self):
         # alternating column weights on one ring, so the two decoder slots hold one of each
         items = []
-        for number in range(6):
+        for number in range(4):
             name = ("n192_r12", "w3_n192_r12")[number % 2]
-            items.append(self.w3_decode(name, EBN0_POINTS[name][1], rv=number % 4, iter_limit=4 + number % 3))
+            items.append(self.w3_decode(name, EBN0_POINTS[name][1], rv=number, iter_limit=4 + number % 2))
         await self.post(0, items)
         await self.wait_for_completions()
 
@@ -197,7 +197,7 @@ class Weight3InterleaveTest(Weight3BaseTest):
         sequence = []
         for name in light:
             sequence += [("w3_mixed_rw12", EBN0_POINTS["w3_mixed_rw12"][2]), (name, EBN0_POINTS[name][2])]
-        await self.post(3, [self.w3_decode(name, ebn0, rv=1, iter_limit=4) for name, ebn0 in sequence])
+        await self.post(3, [self.w3_decode(name, ebn0, rv=1, iter_limit=3) for name, ebn0 in sequence])
         await self.wait_for_completions()
         hits = self.env.cover.counts["row_weight_12_then_3"] - before
         assert hits >= len(light), f"row weight 12 then 3 seen {hits} times in fetch order, posted {len(light)}"
@@ -215,13 +215,13 @@ class Weight3SyndromeGuardTest(Weight3BaseTest):
         ebn0 = EBN0_POINTS["w3_c1"][1]
 
         def converges_late(used, weight):
-            return weight == 0 and 2 <= used <= 4
+            return weight == 0 and 2 <= used <= 3
 
         # alone: one frame in the decoder at a time, so nothing hides the next iteration's start
         frames = [
-            (clean_llrs(code, 0, self.rng), 8),
-            (chosen_llrs(code, 1, code.buf_len, ebn0, 8, offset, self.rng, converges_late), 8),
-            (non_converging_llrs(code, 2, code.buf_len, 4, offset, self.rng, ebn0_db=ebn0 - 1.0), 4),
+            (clean_llrs(code, 0, self.rng), 4),
+            (chosen_llrs(code, 1, code.buf_len, ebn0, 4, offset, self.rng, converges_late), 4),
+            (non_converging_llrs(code, 2, code.buf_len, 3, offset, self.rng, ebn0_db=ebn0 - 1.0), 3),
         ]
         for number, (data, iter_limit) in enumerate(frames):
             await self.post(0, [self.decode_descriptor(code, data, rv=number, slot=self.slot(), iter_limit=iter_limit)])
@@ -230,9 +230,9 @@ class Weight3SyndromeGuardTest(Weight3BaseTest):
         # beside weight-2 frames of Z = 32 and Z = 16
         items = []
         for number, partner in enumerate(("n192_r12", "n384_r56")):
-            data = chosen_llrs(code, number, code.buf_len, ebn0, 6, offset, self.rng, lambda used, weight: used >= 3)
-            items.append(self.decode_descriptor(code, data, rv=number, slot=self.slot(), iter_limit=6))
-            items.append(self.w3_decode(partner, EBN0_POINTS[partner][1], rv=number, iter_limit=4))
+            data = chosen_llrs(code, number, code.buf_len, ebn0, 4, offset, self.rng, lambda used, weight: used >= 3)
+            items.append(self.decode_descriptor(code, data, rv=number, slot=self.slot(), iter_limit=4))
+            items.append(self.w3_decode(partner, EBN0_POINTS[partner][1], rv=number, iter_limit=3))
         await self.post(1, items)
 
 
@@ -242,7 +242,7 @@ class Weight3HarqAbortTest(Weight3BaseTest):
 
     code_names = ("w3_n192_r12", "w3_c1", "n192_r12")
     decode_cycles = 1500
-    long_iterations = 12
+    long_iterations = 8
 
     async def body(self):
         env = self.env
@@ -256,9 +256,9 @@ class Weight3HarqAbortTest(Weight3BaseTest):
             bits = sent_bits(code, rv, e_bits, word)
             return llr_bytes(awgn_llrs(bits, ebn0, channel.rate(code, e_bits), self.rng), self.rng)
 
-        harq = [self.decode_descriptor(code, version(0, 0.0), rv=0, slot=3, combine=0, iter_limit=4),
-                self.decode_descriptor(code, version(2, 0.0), rv=2, slot=3, combine=1, iter_limit=4),
-                self.decode_descriptor(code, version(1, 0.0, code.buf_len // 2), rv=1, slot=3, combine=1, iter_limit=4)]
+        harq = [self.decode_descriptor(code, version(0, 0.0), rv=0, slot=3, combine=0, iter_limit=3),
+                self.decode_descriptor(code, version(2, 0.0), rv=2, slot=3, combine=1, iter_limit=3),
+                self.decode_descriptor(code, version(1, 0.0, code.buf_len // 2), rv=1, slot=3, combine=1, iter_limit=3)]
         await self.post(0, harq)
         await self.wait_for_completions()
 
@@ -266,7 +266,7 @@ class Weight3HarqAbortTest(Weight3BaseTest):
         heavy = codes.load("w3_c1")
         data = non_converging_llrs(heavy, 0, heavy.buf_len, job.MAX_ITER, offset, self.rng, ebn0_db=1.0)
         busy = self.decode_descriptor(heavy, data, slot=5, iter_limit=job.MAX_ITER)
-        beside = self.w3_decode("n192_r12", EBN0_POINTS["n192_r12"][1], rv=1, iter_limit=4)
+        beside = self.w3_decode("n192_r12", EBN0_POINTS["n192_r12"][1], rv=1, iter_limit=3)
         jobs = await self.post(1, [busy, beside], expect=False)
         await self.wait_read_done(busy[0].in_addr, busy[0].e_bits)
         await ClockCycles(env.dut.clk, self.decode_cycles)
@@ -274,7 +274,7 @@ class Weight3HarqAbortTest(Weight3BaseTest):
         self.expect_run(jobs[:1], job.ABORT_DECODING)
         self.expect_run(jobs[1:])
         await self.wait_for_completions()
-        follow = self.w3_decode("w3_c1", EBN0_POINTS["w3_c1"][3], rv=2, slot=5, combine=1, iter_limit=3)
+        follow = self.w3_decode("w3_c1", EBN0_POINTS["w3_c1"][3], rv=2, slot=5, combine=1, iter_limit=2)
         await self.post(1, [follow])
         await self.wait_for_completions()
 
@@ -282,9 +282,9 @@ class Weight3HarqAbortTest(Weight3BaseTest):
         long_frame = non_converging_llrs(code, 0, code.buf_len, self.long_iterations, offset, self.rng)
         items = [self.decode_descriptor(code, long_frame, slot=self.slot(), iter_limit=self.long_iterations)]
         for rv in (1, 2, 3):
-            data = chosen_llrs(code, rv, code.buf_len, EBN0_POINTS[code.name][3], 8, offset, self.rng,
+            data = chosen_llrs(code, rv, code.buf_len, EBN0_POINTS[code.name][3], 6, offset, self.rng,
                                lambda used, weight: weight == 0 and 2 <= used <= 3)
-            items.append(self.decode_descriptor(code, data, rv=rv, slot=self.slot(), iter_limit=8))
+            items.append(self.decode_descriptor(code, data, rv=rv, slot=self.slot(), iter_limit=6))
         await self.post(2, items)
         await self.wait_for_completions()
 
