@@ -503,6 +503,90 @@ the ports:
   RTL that counted an event before that AW would not be caught by a race
   read.
 
+Column weight 3 tests
+---------------------
+
+The tests in ``dv/top/w3_tests.py`` (``dv/top/test_top_w3.py``) run the test
+codes of column weight 3 through the same testbench as the other top-level
+tests, with random backpressure and a random start state, and compare every
+record and output buffer with the job model. The codes are w3_n192_r12 (every
+information column of weight 3), w3_n384_r13 (punctured and shortened),
+w3_mixed_rw12 (weights 2 and 3 mixed, rows of weight 12, 56 entries), w3_c1
+(Z = 16, rows 0 and 5 meet only in a parity column) and w3_z64. Where a frame
+must end in a given way, such as converging at iteration 2 or 3 or failing at
+its limit, the test draws frames from the channel until the model decodes one
+that way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Test
+     - Stimulus
+     - Checked
+   * - Weight3DecodeSweepTest
+     - Two frames of each of the five codes, one at a point where some frames
+       fail and one where nearly all converge, on four rings, with random RV
+       and ITER (2 or 4). Every other frame has a random E of half to twice
+       the buffer.
+     - Output bits, ITERATIONS and SYNDROME_WEIGHT equal to the model, and at
+       least one frame needs a second iteration.
+   * - Weight3EncodeTest
+     - Two encodes of each code, one with E past the buffer and one with E
+       shorter, then a decode of each full-length output as noise-free LLRs.
+     - Rate-matched bits equal to the model, the codeword behind them has
+       H c = 0 by galois, and every decode is OK after one iteration.
+   * - Weight3InterleaveTest
+     - Four back-to-back frames on one ring, alternating n192_r12 and
+       w3_n192_r12, so that the two decoder slots hold one of each. Then
+       w3_mixed_rw12 (row weight 12) followed by each code with a row of
+       weight 3 (n384_r13 and w3_n384_r13).
+     - Every frame equal to the model, and ``row_weight_12_then_3`` is
+       counted once for each pair.
+   * - Weight3SyndromeGuardTest
+     - w3_c1 alone, one frame in the block at a time: a noise-free frame, a
+       frame that converges at iteration 2 or 3 and one that fails at an
+       ITER of 3. Then two w3_c1 frames of 3 or more iterations, each beside
+       a weight-2 frame (n192_r12 with Z = 32, n384_r56 with Z = 16).
+     - Every frame equal to the model. The design asserts that no decision
+       write meets the slot's syndrome reads, and a failed assertion fails
+       the run.
+   * - Weight3HarqAbortTest
+     - NEW and two COMBINEs of one w3_n192_r12 codeword on one slot, the last
+       with half the buffer. An abort 1,500 cycles after the LLRs of a
+       30-iteration w3_c1 frame arrived, beside an n192_r12 frame, and then a
+       COMBINE onto its slot. A failing 8-iteration frame beside three that
+       converge at iteration 2 or 3, which stop in the middle of its
+       iterations.
+     - Records and outputs equal to the model (ABORTED with COMBINED = 1 for
+       the aborted frame, whose LLRs the COMBINE adds to), and SLOT_VALID
+       equal to the model's at the end.
+   * - Weight3RegisterTest
+     - ID, reset values and a read-back of every register of release 1.0 at
+       its release 1.0 address, and of a few undefined addresses. CODE_COUNT
+       per code, with byte strobes and while the code is valid. Entries 0 to
+       71 of two codes, and the entries of a valid w3_mixed_rw12. Commits of
+       codes one edit away from good ones: an information column of weight
+       0, 1 and 4, a parity column of weight 3, a weight-3 column with two
+       entries in one block row, and a CODE_COUNT of 73 and 127.
+     - ID reads 0x4B4C0102, the release 1.0 registers behave as the job
+       model's register map, and each refused code reads the reason that the
+       model gives (COLUMN_WEIGHT, PARITY, SAME_ROW or DIMENSIONS). The gaps
+       at 0x1C0 and 0x360 read 0 and hold nothing.
+   * - Weight3AcceptanceTest (``make test-slow``)
+     - 100 frames alternating w3_n192_r12 and w3_c1 at four Eb/N0 points
+       each, on four rings, with random RV and E.
+     - Every frame equal to the model.
+   * - Weight3ThroughputTest (``make test-slow``)
+     - 24 back-to-back frames of w3_n192_r12, and of w3_c1, that run 6
+       iterations, with a 200-cycle read latency and no backpressure.
+     - Cycles per frame from the spacing of the last 18 records, printed.
+       No target is given for codes of column weight 3.
+
+The release 1.0 RegisterTest also commits every code file, so the new
+refused codes in ``dv/tests/cases/codes`` (bad_column_weight_0 and the
+others) are checked there.
+
 Not covered
 -----------
 
