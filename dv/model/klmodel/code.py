@@ -82,8 +82,9 @@ class Code:
         for entry in self.entries:
             if len(entry) != 4 or not all(0 <= f <= top for f, top in zip(entry, _ENTRY_LIMITS)):
                 raise ValueError(f"entry {entry} does not fit the CODE_ENTRY fields")
-        if len(self.entries) != min(self.entry_count, TABLE_ENTRIES):
-            raise ValueError(f"the commit reads {min(self.entry_count, TABLE_ENTRIES)} entries, got {len(self.entries)}")
+        read = min(self.entry_count, TABLE_ENTRIES)
+        if len(self.entries) != read:
+            raise ValueError(f"the commit reads {read} entries, got {len(self.entries)}")
 
         self._derived = None
 
@@ -224,8 +225,8 @@ class Code:
         other_present = np.zeros((len(entry), 2), dtype=bool)
         for col in range(self.nb):
             index = np.flatnonzero(cols == col)
-            if len(index) > MAX_COLUMN_WEIGHT:
-                raise ValueError(f"column {col} has {len(index)} entries")
+            if not 2 <= len(index) <= MAX_COLUMN_WEIGHT:
+                raise ValueError(f"column {col} has {len(index)} entries, the decoder takes 2 or 3")
             index = index[np.argsort(rows[index], kind="stable")]
             half[index] = np.arange(len(index))
             for own in range(len(index)):

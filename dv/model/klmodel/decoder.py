@@ -58,7 +58,8 @@ def decode(code, llr, iter_limit, offset, trace=False):
             second = None
             if layer["other_present"][:, 1].any():
                 other = others[..., 1]
-                second = (r_sym[:, other], r_cost[:, other], r_found[:, other], np.broadcast_to(uniform[:, 1], vn.shape))
+                flag = np.broadcast_to(uniform[:, 1], vn.shape)
+                second = (r_sym[:, other], r_cost[:, other], r_found[:, other], flag)
             other = others[..., 0]
             v_sym, v_cost, v_found = ems.vn_message(
                 icost[:, vn],

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Generates the test codes in codes/*.json: the decoder codes of column weight 2 and 3 and the illegal ones for each refuse reason."""
+"""Generates the test codes in codes/*.json, the decoder codes of column weight 2 and 3 and the illegal ones."""
 
 import argparse
 import json
