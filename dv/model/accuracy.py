@@ -57,7 +57,7 @@ def run(job):
     info = this.info_index()
     wrong = np.any(decided[:, info] != words[:, info], axis=1)
     undetected = int(np.count_nonzero(wrong & (weight == 0)))
-    return kind, offset, ebn0, int(np.count_nonzero(wrong)), count, int(used.sum()), undetected
+    return code_name, kind, offset, ebn0, int(np.count_nonzero(wrong)), count, int(used.sum()), undetected
 
 
 def crossing(points):
@@ -72,6 +72,52 @@ def crossing(points):
     return None
 
 
+def curve_lines(totals, code_name, offsets, points):
+    """FER table (mean iterations) of one code, the float decoder first."""
+    columns = ["float"] + [f"offset {offset}" for offset in offsets]
+    header = f"{'Eb/N0 dB':>9} " + " ".join(f"{name:>16}" for name in columns)
+    lines = [header, "-" * len(header)]
+    for ebn0 in points:
+        cells = []
+        for kind, offset in [("float", None)] + [("fixed", offset) for offset in offsets]:
+            entry = totals.get((code_name, kind, offset, ebn0))
+            if entry is None:
+                cells.append(f"{'':>16}")
+            else:
+                errors, count, used, _ = entry
+                cells.append(f"{errors / count:>9.4f} ({used / count:4.1f})")
+        lines.append(f"{ebn0:>9.2f} " + " ".join(cells))
+    return lines
+
+
+def crossings(totals, code_name, offsets):
+    curves = {}
+    for (name, kind, offset, ebn0), (errors, count, _, _) in totals.items():
+        if name == code_name:
+            curves.setdefault((kind, offset), []).append((ebn0, errors / count, count))
+    reference = crossing(curves[("float", None)])
+    return reference, {offset: crossing(curves[("fixed", offset)]) for offset in offsets}
+
+
+def gap_lines(reference, results):
+    lines = [f"  float sum-product: {_db(reference)}"]
+    for offset, value in results.items():
+        gap = "" if value is None or reference is None else f", gap {value - reference:+.3f} dB"
+        lines.append(f"  fixed, offset {offset:>2}: {_db(value)}{gap}")
+    return lines
+
+
+def write_csv(path, totals, code_name):
+    with open(path, "w") as handle:
+        handle.write("decoder,offset,ebn0_db,frames,errors,undetected,fer,mean_iterations\n")
+        rows = [(key[1:], entry) for key, entry in totals.items() if key[0] == code_name]
+        for (kind, offset, ebn0), (errors, count, used, undetected) in sorted(
+            rows, key=lambda item: (item[0][0], item[0][1] or 0, item[0][2])
+        ):
+            handle.write(f"{kind},{'' if offset is None else offset},{ebn0},{count},{errors},{undetected},"
+                         f"{errors / count:.6f},{used / count:.3f}\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--code", default="n192_r12")
@@ -82,6 +128,10 @@ def main():
     parser.add_argument("--float-ebn0", default=None, help="points of the float decoder, default as --ebn0")
     parser.add_argument("--scale", type=float, default=channel.SCALE)
     parser.add_argument("--target-gap", type=float, default=0.25)
+    parser.add_argument("--w3-code", default="w3_n192_r12", help="code of column weight 3 to report, none to skip")
+    parser.add_argument("--w3-frames", type=int, default=None, help="frames a point on it, default as --frames")
+    parser.add_argument("--w3-offsets", default="0,1,2,3")
+    parser.add_argument("--w3-ebn0", default="1.25:3.0:0.25", help="points on it for both decoders")
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--out", default=str(REPO / "build" / "model" / "accuracy"))
     args = parser.parse_args()
@@ -91,41 +141,51 @@ def main():
     offsets = [int(value) for value in args.offsets.split(",")]
     all_points = sorted(set(fixed_points) | set(float_points))
     index = {ebn0: i for i, ebn0 in enumerate(all_points)}
-    chunks = [(c, min(CHUNK, args.frames - c * CHUNK)) for c in range(math.ceil(args.frames / CHUNK))]
+
+    def chunks(frames):
+        return [(c, min(CHUNK, frames - c * CHUNK)) for c in range(math.ceil(frames / CHUNK))]
 
     jobs = []
     for ebn0 in float_points:
-        for chunk, count in chunks:
+        for chunk, count in chunks(args.frames):
             jobs.append(("float", args.code, ebn0, index[ebn0], chunk, count, args.iterations, None, None))
     for offset in offsets:
         for ebn0 in fixed_points:
-            for chunk, count in chunks:
+            for chunk, count in chunks(args.frames):
                 jobs.append(("fixed", args.code, ebn0, index[ebn0], chunk, count, args.iterations, offset, args.scale))
+
+    # the weight-3 code has its own points, so its frames are seeded apart from the main code's
+    heavy = args.w3_code if args.w3_code.lower() != "none" else None
+    heavy_frames = args.w3_frames or args.frames
+    heavy_offsets = [int(value) for value in args.w3_offsets.split(",")]
+    heavy_points = parse_range(args.w3_ebn0)
+    if heavy:
+        for i, ebn0 in enumerate(heavy_points):
+            point = len(all_points) + i
+            for chunk, count in chunks(heavy_frames):
+                jobs.append(("float", heavy, ebn0, point, chunk, count, args.iterations, None, None))
+                for offset in heavy_offsets:
+                    jobs.append(("fixed", heavy, ebn0, point, chunk, count, args.iterations, offset, args.scale))
 
     started = time.time()
     totals = {}
     with Pool(args.jobs) as pool:
-        for done, (kind, offset, ebn0, errors, count, used, undetected) in enumerate(pool.imap_unordered(run, jobs)):
+        for done, (code_name, kind, offset, ebn0, errors, count, used, undetected) in enumerate(
+            pool.imap_unordered(run, jobs)
+        ):
             if (done + 1) % 20 == 0:
                 print(f"{done + 1} of {len(jobs)} chunks, {time.time() - started:.0f} s", file=sys.stderr, flush=True)
-            entry = totals.setdefault((kind, offset, ebn0), [0, 0, 0, 0])
+            entry = totals.setdefault((code_name, kind, offset, ebn0), [0, 0, 0, 0])
             entry[0] += errors
             entry[1] += count
             entry[2] += used
             entry[3] += undetected
     elapsed = time.time() - started
 
-    # curves and crossings
-    curves = {}
-    for (kind, offset, ebn0), (errors, count, used, _) in totals.items():
-        curves.setdefault((kind, offset), []).append((ebn0, errors / count, count))
-    reference = crossing(curves[("float", None)])
-    results = {offset: crossing(curves[("fixed", offset)]) for offset in offsets}
+    reference, results = crossings(totals, args.code, offsets)
     usable = {offset: value for offset, value in results.items() if value is not None}
     best = min(usable, key=usable.get) if usable else None
 
-    # table
-    columns = ["float"] + [f"offset {offset}" for offset in offsets]
     lines = [
         f"Code {args.code}, BPSK over AWGN, {args.frames} frames a point, iteration limit {args.iterations}, "
         f"N_OP 16, input scale {args.scale:g} per LLR unit",
@@ -133,25 +193,9 @@ def main():
         "Frame error rate (mean iterations)",
         "",
     ]
-    header = f"{'Eb/N0 dB':>9} " + " ".join(f"{name:>16}" for name in columns)
-    lines += [header, "-" * len(header)]
-    for ebn0 in all_points:
-        cells = []
-        for kind, offset in [("float", None)] + [("fixed", offset) for offset in offsets]:
-            entry = totals.get((kind, offset, ebn0))
-            if entry is None:
-                cells.append(f"{'':>16}")
-            else:
-                errors, count, used, _ = entry
-                cells.append(f"{errors / count:>9.4f} ({used / count:4.1f})")
-        lines.append(f"{ebn0:>9.2f} " + " ".join(cells))
-    lines.append("")
-    lines.append(f"Eb/N0 at FER {TARGET_FER:g}, interpolated in log FER")
-    lines.append("")
-    lines.append(f"  float sum-product: {_db(reference)}")
-    for offset in offsets:
-        gap = "" if results[offset] is None or reference is None else f", gap {results[offset] - reference:+.3f} dB"
-        lines.append(f"  fixed, offset {offset:>2}: {_db(results[offset])}{gap}")
+    lines += curve_lines(totals, args.code, offsets, all_points)
+    lines += ["", f"Eb/N0 at FER {TARGET_FER:g}, interpolated in log FER", ""]
+    lines += gap_lines(reference, results)
     lines.append("")
     if reference is None:
         lines.append("The float decoder's crossing is not bracketed, so there is no gap. Widen --float-ebn0.")
@@ -163,26 +207,41 @@ def main():
         lines.append(
             f"Chosen offset {best}: gap {gap:.3f} dB, which {verdict} the {args.target_gap:g} dB target."
         )
-    undetected = {kind: sum(entry[3] for key, entry in totals.items() if key[0] == kind) for kind in ("float", "fixed")}
+
+    if heavy:
+        heavy_reference, heavy_results = crossings(totals, heavy, heavy_offsets)
+        lines += [
+            "",
+            f"Column weight 3: code {heavy}, {heavy_frames} frames a point, same channel, limit and scale",
+            "",
+        ]
+        lines += curve_lines(totals, heavy, heavy_offsets, heavy_points)
+        lines += ["", f"Eb/N0 at FER {TARGET_FER:g}, interpolated in log FER", ""]
+        lines += gap_lines(heavy_reference, heavy_results)
+        lines += ["", "No target is set for codes of column weight 3, so these gaps are reported only."]
+        if heavy_reference is None or any(value is None for value in heavy_results.values()):
+            lines.append("Some crossings are not bracketed. Widen --w3-ebn0.")
+
+    undetected = {kind: sum(entry[3] for key, entry in totals.items() if key[1] == kind) for kind in ("float", "fixed")}
+    lines.append("")
     lines.append(
         f"Frame errors with a zero syndrome (a wrong codeword): float {undetected['float']}, "
-        f"fixed {undetected['fixed']} over all offsets."
+        f"fixed {undetected['fixed']} over all codes and offsets."
     )
-    lines.append(f"Run time {elapsed:.0f} s on {args.jobs} processes.")
+    lines.append(f"Run time {elapsed:.0f} s on {args.jobs} processes. make accuracy runs this study.")
     text = "\n".join(lines)
 
     out = Path(args.out)
     out.parent.mkdir(parents=True, exist_ok=True)
     out.with_suffix(".txt").write_text(text + "\n")
-    with open(out.with_suffix(".csv"), "w") as handle:
-        handle.write("decoder,offset,ebn0_db,frames,errors,undetected,fer,mean_iterations\n")
-        for (kind, offset, ebn0), (errors, count, used, undetected) in sorted(
-            totals.items(), key=lambda item: (item[0][0], item[0][1] or 0, item[0][2])
-        ):
-            handle.write(f"{kind},{'' if offset is None else offset},{ebn0},{count},{errors},{undetected},"
-                         f"{errors / count:.6f},{used / count:.3f}\n")
+    write_csv(out.with_suffix(".csv"), totals, args.code)
+    written = [out.with_suffix(".txt"), out.with_suffix(".csv")]
+    if heavy:
+        heavy_csv = out.with_name(f"{out.name}_{heavy}.csv")
+        write_csv(heavy_csv, totals, heavy)
+        written.append(heavy_csv)
     print(text)
-    print(f"Written to {out.with_suffix('.txt')} and {out.with_suffix('.csv')}")
+    print("Written to " + ", ".join(str(path) for path in written))
     return 0
 
 

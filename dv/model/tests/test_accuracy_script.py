@@ -20,3 +20,7 @@ def test_accuracy_script_smoke():
     table = out.with_suffix(".txt").read_text()
     assert "float sum-product" in table and "offset  3" in table
     assert out.with_suffix(".csv").read_text().count("\n") == 1 + 3 * 2
+    # the weight-3 code at its default points and offsets, reported without a target
+    assert "Column weight 3: code w3_n192_r12" in table and "No target is set" in table
+    heavy = out.with_name(out.name + "_w3_n192_r12.csv").read_text()
+    assert heavy.count("\n") == 1 + 8 * 5
