@@ -70,7 +70,7 @@ WRSP = Fields(("job", 3), ("err", 1))
 CW_HDR = Fields(("job", 3), ("code", 4), ("rv", 2), ("out_addr", 64), ("e_bits", 14), ("err", 1))
 ENC_RSP = Fields(("job", 3), ("status", 4))
 CTX_WR = Fields(("ctx", 2), ("col", 5), ("word", 2), ("llr", 768))
-CODE = Fields(("valid", 1), ("z", 7), ("nb", 6), ("mb", 5), ("punct", 9), ("shorten", 9), ("k0", 48), ("buf_len", 13),
+CODE = Fields(("valid", 1), ("z", 7), ("nb", 6), ("mb", 5), ("entries", 8), ("punct", 9), ("shorten", 9), ("k0", 48), ("buf_len", 13),
               ("row_weight", 48), ("weight", 72), ("closing", 6))
 
 
@@ -78,7 +78,7 @@ def pack_code(code):
     k0 = 0
     for value in reversed(code.k0):
         k0 = (k0 << 12) | value
-    return CODE.pack(valid=1, z=code.z, nb=code.nb, mb=code.mb, punct=code.punct, shorten=code.shorten, k0=k0,
+    return CODE.pack(valid=1, z=code.z, nb=code.nb, mb=code.mb, entries=len(code.entries), punct=code.punct, shorten=code.shorten, k0=k0,
                      buf_len=code.buf_len)
 
 
