@@ -514,7 +514,64 @@ module kl_layer
     end
   end
 
+  // The decision path must read exactly the message words that the message path read for
+  // the same edge, or the decision would not be the one of the messages at the end of the
+  // iteration. We count the writes to every word and compare the counts that both reads see.
+  int unsigned writes_q[DEC_SLOTS][HALVES][LANES][VN_WORDS];
+  int unsigned seen_q[TAGS][MAX_RW][2];
+
+  function automatic int unsigned write_count(kl_dslot_t slot, kl_half_t half, kl_bank_addr_t addr);
+    int unsigned count;
+    count = 0;
+    for (int bank = 0; bank < LANES; bank++) begin
+      count += writes_q[slot][half][bank][addr[bank]];
+    end
+    return count;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_q <= '{default: 0};
+    end else if (wr_msg_en) begin
+      for (int bank = 0; bank < LANES; bank++) begin
+        writes_q[wr_msg_slot][wr_msg_half][bank][wr_msg_addr[bank]] <=
+            writes_q[wr_msg_slot][wr_msg_half][bank][wr_msg_addr[bank]] + 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fe_msg_en) begin
+      seen_q[u_front.tag_q][u_front.edge_q][0] <=
+          write_count(fe_msg_slot, fe_msg_half, fe_msg_addr);
+    end
+    if (fe_msg_en2) begin
+      seen_q[u_front.tag_q][u_front.edge_q][1] <=
+          write_count(fe_msg_slot, fe_msg_half2, fe_msg_addr);
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
+  assert property (@(posedge clk) disable iff (!rst_n) be_msg_en |-> write_count(
+      be_msg_slot, be_msg_half, be_msg_addr
+  ) == seen_q[u_back.write_edge_q.tag][u_back.write_edge_q.edge_idx][0])
+  else
+    $error(
+        "kl_layer: decision read of slot %0d half %0d differs from the message read of its edge",
+        be_msg_slot,
+        be_msg_half
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) be_msg_en2 |-> write_count(
+      be_msg_slot, be_msg_half2, be_msg_addr
+  ) == seen_q[u_back.write_edge_q.tag][u_back.write_edge_q.edge_idx][1])
+  else
+    $error(
+        "kl_layer: decision read of slot %0d half %0d differs from the message read of its edge",
+        be_msg_slot,
+        be_msg_half2
+    );
+
   assert property (@(posedge clk) disable iff (!rst_n) rsv_valid |-> rsv_dc >= RW_BITS'(KL_CFG.min_row_weight))
   else $error("kl_layer: reservation of a row of weight %0d", rsv_dc);
 

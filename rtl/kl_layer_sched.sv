@@ -560,6 +560,19 @@ module kl_layer_sched
     end
   end
 
+  // iteration of each layer's latest pass
+  logic [ITER_BITS-1:0] row_iter_q[DEC_SLOTS][MAX_MB];
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < DEC_SLOTS; slot++) begin
+      if (slot_loaded[slot]) begin
+        for (int layer = 0; layer < MAX_MB; layer++) row_iter_q[slot][layer] <= '0;
+      end else if (issue && issue_pass.slot == DSLOT_BITS'(slot)) begin
+        row_iter_q[slot][issue_pass.layer] <= iter_q[slot];
+      end
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> tag_busy_q[tag_q] == '0)
   else $error("kl_layer_sched: pass tag %0d reused while in flight", tag_q);
@@ -582,8 +595,13 @@ module kl_layer_sched
         "kl_layer_sched: slot %0d read layer %0d with a write in flight", chk_fe_slot, chk_fe_layer2
     );
 
+  // A decision read comes long after the message read of its pass, and the next
+  // iteration's pass of the layer it reads may have issued by then. That pass writes the
+  // read VNs only after they were read, which kl_layer checks word by word, so here we
+  // only exclude writes of the reader's own iteration.
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_be_read |-> land_q[chk_be_slot][chk_be_layer] == '0)
+      chk_be_read |-> land_q[chk_be_slot][chk_be_layer] == '0 ||
+      row_iter_q[chk_be_slot][chk_be_layer] == row_iter_q[chk_be_slot][chk_msg_layer] + 1'b1)
   else
     $error(
         "kl_layer_sched: decision read of slot %0d layer %0d with a write in flight",
@@ -592,7 +610,8 @@ module kl_layer_sched
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_be_read2 |-> land_q[chk_be_slot][chk_be_layer2] == '0)
+      chk_be_read2 |-> land_q[chk_be_slot][chk_be_layer2] == '0 ||
+      row_iter_q[chk_be_slot][chk_be_layer2] == row_iter_q[chk_be_slot][chk_msg_layer] + 1'b1)
   else
     $error(
         "kl_layer_sched: decision read of slot %0d layer %0d with a write in flight",

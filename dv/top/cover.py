@@ -7,6 +7,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from cover_layer import LAYER_POINTS, LayerCoverWatch
 from klmodel import code as codes
 from klmodel import job, ratematch
 
@@ -60,6 +61,7 @@ POINTS = [
     "syndrome_zero_iteration_1",
     "iteration_limit_30",
     *HIST_POINTS,
+    *LAYER_POINTS,
 ]
 
 ID_DESC = 0
@@ -187,6 +189,7 @@ class CoverMonitor:
         self.env = env
         self.cover = env.cover
         self.reset()
+        self.layer_watch = LayerCoverWatch(env.dut, env.cover, env.logger)
 
     def reset(self):
         self.pending = {ring: deque() for ring in range(job.RINGS)}

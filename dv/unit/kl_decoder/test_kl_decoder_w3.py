@@ -158,6 +158,21 @@ async def c1_alone_and_interleaved(dut):
     assert watch.guard_holds, "the syndrome guard never held a pass"
 
 
+@cocotb.test(timeout_time=60_000 * CLK_NS, timeout_unit="ns")
+async def mixed_lone_frames(dut):
+    """w3_mixed_rw12 one frame at a time. Its layer 0 of weight 12 shares late entries with
+    the last layer, so the next iteration's layer 0 issues before the last layer's decision
+    reads, which must still see the messages that its message reads saw."""
+    env, codes = await setup(dut, ["w3_mixed_rw12"])
+    nrng = np.random.default_rng(seed() + 28)
+    code = codes[0]
+    jobs = [Job(0, code, noise_llrs(code, 1, nrng)[0], 4, 6), Job(0, code, codeword_llrs(code, 1, 2.5, nrng)[0], 8, 6)]
+    model_results(jobs)
+    for job in jobs:
+        await env.run_jobs([job], 25_000)
+    check_results(jobs, dut._log)
+
+
 @cocotb.test(timeout_time=200_000 * CLK_NS, timeout_unit="ns")
 async def w3_convergence_spread(dut):
     """Weight-3 frames that converge at many iterations, so early stop drops the next
