@@ -21,7 +21,9 @@ Cover points
 ------------
 
 Each run counts the cover points below from what the testbench sends and what
-it sees at the ports and in memory. A point about the contents of a decoded
+it sees at the ports and in memory, except the four ``w3_`` points, which count
+registered events inside the decoder's frame side (``dv/top/cover_layer.py``)
+and so are not counted on a netlist. A point about the contents of a decoded
 frame or a HARQ slot counts only when the job's record and output matched the
 model. The counts are
 printed at the end of the run and written to ``cover.json`` in the run's build
@@ -111,6 +113,23 @@ merged report shows them.
    * - ``iteration_limit_30``
      - A decode job completes DECODE_FAIL with ITERATIONS = 30.
      - DecodeCornerTest (1)
+   * - ``w3_message_read_two_halves``
+     - The front end of a pass on a weight-3 column reads two other message
+       halves in one cycle.
+     - Weight3InterleaveTest (344)
+   * - ``w3_decision_read_two_halves``
+     - The decision path of a weight-3 column's last edge reads the column's
+       two other halves in one cycle.
+     - Weight3InterleaveTest (112)
+   * - ``w3_wait_on_half_c``
+     - The scheduler's readiness walk finds a half-C write in flight for the
+       read of an A or B edge, so the pass waits for it to land.
+     - Weight3InterleaveTest (13)
+   * - ``w3_syndrome_guard_hold``
+     - The syndrome guard holds the next pass of a slot that decodes a
+       weight-3 code, because its first decision write would land before the
+       previous syndrome pass has read every decision.
+     - Weight3SyndromeGuardTest (14)
 
 The tests that the table names set up their cases as follows.
 
