@@ -532,8 +532,13 @@ issue, and it is ready when each of these reads falls after the countdowns of
 both of the edge's other block rows (``other_lo`` and ``other_hi``) have run
 out. A weight-2 edge has one other row. The readiness walk looks at one edge a
 cycle and keeps the longest wait, so a VN in three layers can make a pass wait
-for either of two earlier layers. The decision reads come later than the
-message reads of the same pass, so the same wait covers them.
+for either of two earlier layers. The decision reads of a pass read the same
+words as its message reads, later. By then the next iteration's pass of a layer
+they read may have issued, but its edge on the same column waits for the
+reading pass's own writes, which land after the decision reads, so it cannot
+overwrite the words before they are read. This happens when the columns that
+layer 0 shares with the last layers sit at the end of its row, as in
+w3_mixed_rw12.
 
 When the last decision write of a slot's iteration has landed, its syndrome
 pass reads the decisions, one entry per cycle for E/16 cycles, up to 66 for the
