@@ -207,6 +207,10 @@ def four_term_decision(slot):
     return [0 if slot["shorten"][lane] else int(np.argmin(total[lane])) for lane in range(LANES)]
 
 
+def second_message(slot):
+    return slot["sym2"], slot["cost2"], slot["found2"], slot["uniform2"]
+
+
 def expected_message(slot):
     sym, cost, found = ems.vn_message(
         slot["icost"], slot["sym"], slot["cost"], slot["found"], slot["uniform"], slot["shorten"], slot["offset"]
@@ -214,20 +218,28 @@ def expected_message(slot):
     assert (found == N_M).all()
     if not weight3(slot):
         return sym, cost
-    # lanes whose second message is absent must give what a column of weight 2 gives
-    sym3, cost3 = three_term_message(slot)
+
+    # model, against the rule by hand and against weight 2
+    sym3, cost3, found = ems.vn_message(
+        slot["icost"], slot["sym"], slot["cost"], slot["found"], slot["uniform"], slot["shorten"], slot["offset"],
+        second=second_message(slot),
+    )
+    assert (found == N_M).all()
+    by_hand = three_term_message(slot)
+    assert np.array_equal(by_hand[0], sym3) and np.array_equal(by_hand[1], cost3)
     alone = slot["uniform2"]
     assert np.array_equal(sym3[alone], sym[alone]) and np.array_equal(cost3[alone], cost[alone])
     return sym3, cost3
 
 
 def expected_decision(slot):
-    decided = ems.decision(
+    never = np.zeros(LANES, dtype=bool)
+    arguments = (
         slot["icost"],
         slot["new_sym"],
         slot["new_cost"],
         slot["new_found"],
-        np.zeros(LANES, dtype=bool),
+        never,
         slot["sym"],
         slot["cost"],
         slot["found"],
@@ -235,9 +247,12 @@ def expected_decision(slot):
         slot["shorten"],
         slot["offset"],
     )
+    decided = ems.decision(*arguments)
     if not weight3(slot):
         return decided
-    decided3 = np.array(four_term_decision(slot))
+
+    decided3 = ems.decision(*arguments, third=second_message(slot))
+    assert decided3.tolist() == four_term_decision(slot)
     alone = slot["uniform2"]
     assert np.array_equal(decided3[alone], decided[alone])
     return decided3
