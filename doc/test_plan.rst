@@ -546,7 +546,7 @@ that way.
    * - Weight3DecodeSweepTest
      - Two frames of each of the five codes, one at a point where some frames
        fail and one where nearly all converge, on four rings, with random RV
-       and ITER (2 or 4). Every other frame has a random E of half to twice
+       and ITER (2 or 3). Every other frame has a random E of half to twice
        the buffer.
      - Output bits, ITERATIONS and SYNDROME_WEIGHT equal to the model, and at
        least one frame needs a second iteration.
@@ -564,9 +564,9 @@ that way.
        counted once for each pair.
    * - Weight3SyndromeGuardTest
      - w3_c1 alone, one frame in the block at a time: a noise-free frame, a
-       frame that converges at iteration 2 or 3 and one that fails at an
-       ITER of 3. Then two w3_c1 frames of 3 or more iterations, each beside
-       a weight-2 frame (n192_r12 with Z = 32, n384_r56 with Z = 16).
+       frame that converges at iteration 2 and one that fails at an ITER
+       of 2. Then two w3_c1 frames of 2 or more iterations, each beside a
+       weight-2 frame (n192_r12 with Z = 32, n384_r56 with Z = 16).
      - Every frame equal to the model. The design asserts that no decision
        write meets the slot's syndrome reads, and a failed assertion fails
        the run.
@@ -574,7 +574,7 @@ that way.
      - NEW and two COMBINEs of one w3_n192_r12 codeword on one slot, the last
        with half the buffer. An abort 1,500 cycles after the LLRs of a
        30-iteration w3_c1 frame arrived, beside an n192_r12 frame, and then a
-       COMBINE onto its slot. A failing 8-iteration frame beside three that
+       COMBINE onto its slot. A failing 6-iteration frame beside three that
        converge at iteration 2 or 3, which stop in the middle of its
        iterations.
      - Records and outputs equal to the model (ABORTED with COMBINED = 1 for

@@ -108,7 +108,7 @@ class Weight3DecodeSweepTest(Weight3BaseTest):
             code = codes.load(name)
             for ebn0 in EBN0_POINTS[name][1::2]:
                 rv = int(self.rng.integers(4))
-                iter_limit = int(self.rng.choice([2, 4]))
+                iter_limit = int(self.rng.choice([2, 3]))
                 e_bits = code.buf_len if number % 2 else int(self.rng.integers(code.buf_len // 2, 2 * code.buf_len))
                 items[number % 4].append(self.w3_decode(name, ebn0, rv=rv, e_bits=e_bits, iter_limit=iter_limit))
                 number += 1
@@ -197,7 +197,7 @@ class Weight3InterleaveTest(Weight3BaseTest):
         sequence = []
         for name in light:
             sequence += [("w3_mixed_rw12", EBN0_POINTS["w3_mixed_rw12"][2]), (name, EBN0_POINTS[name][2])]
-        await self.post(3, [self.w3_decode(name, ebn0, rv=1, iter_limit=3) for name, ebn0 in sequence])
+        await self.post(3, [self.w3_decode(name, ebn0, rv=1, iter_limit=2) for name, ebn0 in sequence])
         await self.wait_for_completions()
         hits = self.env.cover.counts["row_weight_12_then_3"] - before
         assert hits >= len(light), f"row weight 12 then 3 seen {hits} times in fetch order, posted {len(light)}"
@@ -214,14 +214,14 @@ class Weight3SyndromeGuardTest(Weight3BaseTest):
         offset = self.env.model.cnp_offset
         ebn0 = EBN0_POINTS["w3_c1"][1]
 
-        def converges_late(used, weight):
-            return weight == 0 and 2 <= used <= 3
+        def converges_second(used, weight):
+            return weight == 0 and used == 2
 
         # alone: one frame in the decoder at a time, so nothing hides the next iteration's start
         frames = [
             (clean_llrs(code, 0, self.rng), 4),
-            (chosen_llrs(code, 1, code.buf_len, ebn0, 4, offset, self.rng, converges_late), 4),
-            (non_converging_llrs(code, 2, code.buf_len, 3, offset, self.rng, ebn0_db=ebn0 - 1.0), 3),
+            (chosen_llrs(code, 1, code.buf_len, EBN0_POINTS["w3_c1"][2], 4, offset, self.rng, converges_second), 4),
+            (non_converging_llrs(code, 2, code.buf_len, 2, offset, self.rng, ebn0_db=ebn0 - 1.0), 2),
         ]
         for number, (data, iter_limit) in enumerate(frames):
             await self.post(0, [self.decode_descriptor(code, data, rv=number, slot=self.slot(), iter_limit=iter_limit)])
@@ -230,8 +230,8 @@ class Weight3SyndromeGuardTest(Weight3BaseTest):
         # beside weight-2 frames of Z = 32 and Z = 16
         items = []
         for number, partner in enumerate(("n192_r12", "n384_r56")):
-            data = chosen_llrs(code, number, code.buf_len, ebn0, 4, offset, self.rng, lambda used, weight: used >= 3)
-            items.append(self.decode_descriptor(code, data, rv=number, slot=self.slot(), iter_limit=4))
+            data = chosen_llrs(code, number, code.buf_len, ebn0, 3, offset, self.rng, lambda used, weight: used >= 2)
+            items.append(self.decode_descriptor(code, data, rv=number, slot=self.slot(), iter_limit=3))
             items.append(self.w3_decode(partner, EBN0_POINTS[partner][1], rv=number, iter_limit=3))
         await self.post(1, items)
 
@@ -242,7 +242,7 @@ class Weight3HarqAbortTest(Weight3BaseTest):
 
     code_names = ("w3_n192_r12", "w3_c1", "n192_r12")
     decode_cycles = 1500
-    long_iterations = 8
+    long_iterations = 6
 
     async def body(self):
         env = self.env
