@@ -354,6 +354,14 @@ symbol directly as ``p_j = (T_j + b_0 * p_(mb-1)) / (w_j * a_j)``, which is the
 same value, because the weighted rows 0 to j telescope to
 ``T_j + w_j * a_j * p_j + b_0 * p_(mb-1) = 0``.
 
+Information columns of weight 3 need no new logic in the encoder, because the
+parity part keeps its dual-diagonal shape. A job reads the code's own entry
+count instead of 2 nb, and each information entry is one multiply-accumulate
+per 16 positions whatever its row's weight. Each extra entry adds Z/16 cycles,
+so the 66-entry code at Z = 16 (w3_c1) takes 147 cycles from request to last
+codeword beat, against 129 for the 48-entry code of release 1.0 (kl_enc
+``encode_cycles``, under ``make test``).
+
 Decoder microarchitecture
 -------------------------
 
@@ -441,6 +449,51 @@ kl_cnp          16 check-node processors, one row each. A pass reserves the
                 CNP before it issues and the CNP's outputs then follow a
                 fixed schedule (below).
 ==============  ============================================================
+
+Variable node for columns of weight 3
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A VN of a weight-3 column has two other messages on every pass, so both paths
+of kl_vnu take a second one (``msg_in_other2``, ``dec_in_other2``) with its own
+uniform flag, sampled on beat 0 in the same cycle as the first. Each message
+has its own lookup, which holds the 229-bit word for the whole slot and prices
+four symbols a beat. The message path has two lookups per lane and the
+decision path three (the new message and both other messages), which makes
+128 and 192 lookups of 16 entries a cycle over the 16 lanes. The lookups run
+side by side, so the second message costs area but no stage, and
+``VNU_MSG_LATENCY`` and ``VNU_DEC_LATENCY`` stay at 24 cycles.
+
+With beat 0 of a slot entering in cycle 0, beat b goes through these stages:
+
+=========  ==========================================  ==========================================
+Cycle      Message path                                Decision path
+=========  ==========================================  ==========================================
+b          message words, offset and shorten flags     the same
+           are held (beat 0 only)
+b+1        the 16 stored symbols are matched against   the same
+           the beat's four, and on beat 0 every
+           lookup forms its missing cost
+b+2        every lookup selects the found cost, the    the same
+           missing cost or 0
+b+3        I + R1 + R2, saturated once at 255          I + R_new + R1 + R2 in 10 bits
+b+4, b+5   the four candidates are sorted              the lowest of the four is found
+b+6        merge into the running list of 16           running minimum
+22         the list moves to the output register       the decision is captured
+24         first pair at the output                    decision at the output
+=========  ==========================================  ==========================================
+
+The message path adds its three terms in 10 bits and saturates once. No term
+is negative, so this gives the same cost as saturating after each add. The
+decision path must keep all 10 bits, since four terms reach 1,020 and a 9-bit
+sum would wrap and move the argmin. At the slow corner the worst path of both
+units is still a lookup's missing cost, a 16-way select by the found count
+followed by an add.
+
+For a weight-2 column the layer holds ``msg_in_uniform2`` and
+``dec_in_uniform2`` high. The second lookup then gives 0 to every symbol,
+whatever ``msg_in_other2`` holds, and every output matches release 1.0 to the
+bit and the cycle. A second message that is not uniform must have a found
+count of 1 to 16, which an assertion in each path checks.
 
 Check-node processor
 ~~~~~~~~~~~~~~~~~~~~
