@@ -216,8 +216,10 @@ module kl_layer_sched
 
   // We keep a fresh abort out of this gate, because the abort input arrives too late for
   // the issue path. A pass that issues in the abort's cycle starts dead, just like a pass
-  // issued a cycle earlier and killed now.
-  assign rsv_valid = offer_q && !halt[chosen] && rsv_ready;
+  // issued a cycle earlier and killed now. An abort in the cycle before the boundary has
+  // already moved the slot out of SLOT_RUN, where no kill reaches a new pass, so the
+  // registered state must gate the offer too.
+  assign rsv_valid = offer_q && state_q[chosen] == SLOT_RUN && !halt[chosen] && rsv_ready;
   assign issue = rsv_valid;
 
   always_comb begin
