@@ -492,7 +492,7 @@ module kl_layer
                 kl_link_t link;
                 /* verilator lint_on UNUSEDSIGNAL */
                 int unsigned position;
-                link = u_jobs.table_q[slot][int'(cfg.row_base[layer])+edge_index];
+                link = u_jobs.table_view[slot][int'(cfg.row_base[layer])+edge_index];
                 position = row + int'(link.shift);
                 if (position >= int'(cfg.z)) position -= int'(cfg.z);
                 sum ^= kl_gf_mul(

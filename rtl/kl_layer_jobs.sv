@@ -63,7 +63,8 @@ module kl_layer_jobs
   /* verilator lint_on UNUSEDSIGNAL */
   kl_link_t arriving;
 
-  kl_link_t table_q[DEC_SLOTS][MAX_ENTRIES];
+  kl_link_t [DEC_SLOTS-1:0] fe_slot_link;
+  kl_link_t [DEC_SLOTS-1:0] be_slot_link;
 
   // slot choice
   always_comb begin
@@ -179,28 +180,39 @@ module kl_layer_jobs
         entry_rsp.link.half == KL_HALF_B;
   end
 
-  always_ff @(posedge clk) begin
-    if (state_q == LOAD_FETCH && entry_rsp_valid) begin
-      table_q[slot_q][ENTRY_BITS'(received_q)] <= arriving;
+  // entry tables, one array per decoder slot to keep each under the synthesis memory limit
+  for (genvar slot = 0; slot < DEC_SLOTS; slot++) begin : g_table
+    kl_link_t table_q[MAX_ENTRIES];
+
+    always_ff @(posedge clk) begin
+      if (state_q == LOAD_FETCH && entry_rsp_valid && slot_q == DSLOT_BITS'(slot)) begin
+        table_q[ENTRY_BITS'(received_q)] <= arriving;
+      end
     end
-  end
 
-  // table reads
-  // The reads sit in always_comb rather than in a function called from assign, because
-  // an assign is not woken by a table write while its index holds still.
-  always_comb begin
-    fe_link = {1'b0, fe_index} < (ENTRY_BITS + 1)'(MAX_ENTRIES) ? table_q[fe_slot][fe_index] : '0;
-    be_link = {1'b0, be_index} < (ENTRY_BITS + 1)'(MAX_ENTRIES) ? table_q[be_slot][be_index] : '0;
-  end
-
-  for (genvar slot = 0; slot < DEC_SLOTS; slot++) begin : g_slot_read
+    // The reads sit in always_comb rather than in a function called from assign, because
+    // an assign is not woken by a table write while its index holds still.
     always_comb begin
+      fe_slot_link[slot] = {1'b0, fe_index} < (ENTRY_BITS + 1)'(MAX_ENTRIES) ? table_q[fe_index] : '0;
+      be_slot_link[slot] = {1'b0, be_index} < (ENTRY_BITS + 1)'(MAX_ENTRIES) ? table_q[be_index] : '0;
       eng_link[slot] = {1'b0, eng_index[slot]} < (ENTRY_BITS + 1)'(MAX_ENTRIES) ?
-          table_q[slot][eng_index[slot]] : '0;
+          table_q[eng_index[slot]] : '0;
       syn_link[slot] = {1'b0, syn_index[slot]} < (ENTRY_BITS + 1)'(MAX_ENTRIES) ?
-          table_q[slot][syn_index[slot]] : '0;
+          table_q[syn_index[slot]] : '0;
     end
   end
+
+  assign fe_link = fe_slot_link[fe_slot];
+  assign be_link = be_slot_link[be_slot];
+
+`ifndef SYNTHESIS
+  // both slots' tables in one array, for the codeword check of kl_layer
+  kl_link_t table_view[DEC_SLOTS][MAX_ENTRIES];
+
+  for (genvar slot = 0; slot < DEC_SLOTS; slot++) begin : g_view
+    always_comb table_view[slot] = g_table[slot].table_q;
+  end
+`endif
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
