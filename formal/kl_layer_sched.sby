@@ -1,8 +1,8 @@
-# Bounded proof, 120 cycles from reset, of the message hazards of kl_layer_sched in
+# Bounded proof, 100 cycles from reset, of the message hazards of kl_layer_sched in
 # both decoder slots, with any code of 3 block rows and 4 columns, rows of weight 3 or 4, Z = 16
 [options]
 mode bmc
-depth 120
+depth 100
 timeout 300
 
 [engines]

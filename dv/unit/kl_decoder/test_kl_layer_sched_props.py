@@ -110,6 +110,5 @@ def test_kl_layer_sched_props():
 
 
 @pytest.mark.unit
-@pytest.mark.known_issue("a pass offered in the cycle of its job's abort issues on the next boundary and starts live")
 def test_kl_layer_sched_props_abort_on_offer():
     run("abort_on_offer", ["abort_on_offer"])
