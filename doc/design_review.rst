@@ -398,3 +398,106 @@ queued during a pass, and the reset pass from three random RAM states.
        +623.7 ps.
      - ``make synth`` (Measured results in the README), kl_hist unit tests
        and ``kl_hist_count`` on the new pipeline
+
+Codes with column weight 3
+--------------------------
+
+The plan for codes with column weight 3 got the same review before its RTL was
+written. The reviewer worked cases through it against the requirements, the
+rest of the plan and the released design, and found C-1 to C-4. The same
+reviewer found these sound: each message half still sees at most three
+accesses per edge slot with weight-2 and weight-3 frames interleaved, the
+scoreboard orders reads and writes across halves A, B and C, a VN's last edge
+in layer order sees final messages, both sums fit 10 bits, the largest legal
+code has 66 base entries, and the register map has room for entries 48 to 71.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C-1
+     - N = 384, Z = 16, nb = 24, mb = 6, 18 information columns of weight 3,
+       row weight 11 (E/16 = 66), rows 0 and 5 sharing only a parity column,
+       the other decoder slot empty. Layer 0 of iteration k+1 issues as soon
+       as layer 5's input ends, its first decision write lands 16 cycles after
+       the last one of iteration k, and a 66-cycle syndrome pass then reads
+       decisions of k+1. The old claim that the next iteration's first
+       decision write lands at least 100 cycles after its first read does not
+       bound this.
+     - High
+     - The scheduler's rule of release 1.0 is the guard: a slot's next pass
+       issues only when its first decision write lands after the previous
+       syndrome pass has read every decision, applied with the pass length of
+       the code (up to 66 cycles). kl_layer_sched asserts that no decision
+       write meets the slot's syndrome reads.
+     - kl_decoder ``c1_alone_and_interleaved`` (the guard must hold at least
+       one pass), top-level ``Weight3SyndromeGuardTest`` (w3_c1 alone and
+       beside a weight-2 frame, equal to the model), the cover point
+       ``w3_syndrome_guard_hold``. w3_c1 runs at 7,790 cycles per frame at 6
+       iterations against a CNP input floor of 6,336 (kl_decoder rate
+       testbench, ``make test``). The proofs of the scheduler do not reach a
+       syndrome pass, so this check runs in the simulator only
+   * - C-2
+     - Z = 16, nb = 12, mb = 6 with information column 4 empty. A rule that
+       refused only weight 1 and above 3 let VNs 64 to 79 go undecided, and
+       unload would output the slot's stale decisions with status OK.
+     - Medium
+     - The commit refuses an information column whose weight is not 2 or 3
+       (COLUMN_WEIGHT) and a parity column that is not its two dual-diagonal
+       entries (PARITY), each with its own reason.
+     - kl_regs ``weight3_refusals`` and ``commit_every_code`` (the cases
+       ``bad_column_weight_0``, ``_1``, ``_4``, ``bad_parity_weight_1``,
+       ``_3`` and ``bad_same_row_w3``), top-level ``Weight3RegisterTest``,
+       model ``test_weight3.py``
+   * - C-3
+     - N = 192, Z = 32, rate 1/2 gives nb = 6, mb = 3 and at most 15 base
+       entries with weight-2 parity columns, so the budget's example of row
+       weight 6 (E = 576) could not be built.
+     - Low
+     - The example is row weight 5, E = 480, about 2,980 cycles per frame at
+       6 iterations.
+     - w3_n192_r12 at 2,926 cycles per frame at 6 iterations (kl_decoder
+       rate testbench, ``make test``) and in the top level
+       (``Weight3ThroughputTest``, ``make test-slow``)
+   * - C-4
+     - The decision path prices R_new, R_other1 and R_other2, three 16-entry
+       lookups per symbol and 192 a cycle across the lanes, and the plan had
+       budgeted only the message path's second lookup.
+     - Low
+     - The decision path has its third lookup and a four-term add in the
+       existing stages, and both VNU latencies stay at 24 cycles.
+     - ``make synth-vnu_dec`` (+1,029.0 ps alone), the layouts of kl_vnu_msg
+       and kl_vnu_dec (met at WC and BC, equivalent), and ``make synth`` of
+       the whole top (Measured results in the README)
+   * - C-5
+     - Found by the bounded proof of the pass scheduler (two slots, 3 block
+       rows). An abort reaches a slot in the cycle before a 16-cycle pass
+       boundary while its next pass is offered. The offer is already
+       registered, the slot leaves SLOT_RUN, and the pass issues on the
+       boundary where the kill no longer reaches it, so it starts live and
+       reads and writes the slot's halves and decisions after the frame has
+       ended, also into a new frame loaded into the slot. The fault was in
+       release 1.0 too.
+     - High
+     - Fixed. The issue also needs the slot's registered state to be
+       SLOT_RUN, so such an offer lapses and is made again 16 cycles later.
+     - Proof ``kl_layer_sched`` (failed at cycle 70 before the fix, passes to
+       100 cycles after it), kl_decoder ``test_kl_layer_sched_props.py``
+       case ``abort_on_offer`` (fails before the fix)
+   * - C-6
+     - Found by the decoder testbench on lone w3_mixed_rw12 frames, whose
+       row 0 of weight 12 shares its last columns with the last layer. The
+       next iteration's pass of layer 0 issues before the decision reads of
+       the last layer's pass, and the release-1.0 check that no write to a
+       read layer is in flight fired, although the data read was right.
+     - Low
+     - The scheduler's check now refuses only a write of the reader's own
+       iteration in flight, and kl_layer counts the writes to every message
+       word and checks that each decision read sees the same counts as the
+       message read of its edge (simulator only).
+     - kl_decoder ``mixed_lone_frames``
