@@ -599,19 +599,24 @@ largest legal code (w3_c1, with 66 entries at Z = 16). The slot meanwhile starts
 its next iteration. A pass of the next iteration issues only when its first
 decision write will land after the syndrome pass has read every decision,
 which the scheduler works out from the pass's row weight and a fixed pipeline
-allowance of 10 cycles. In a weight-3 code two layers may share only a parity
-column, so the next iteration's first layer can be ready as soon as the last
-layer's input has ended. In w3_c1, for example, the first decision write of
-layer 0 would then land 16 cycles after the last one of layer 5 and meet a
-66-cycle syndrome pass, and the guard holds the pass instead.
+allowance of 10 cycles. The review of weight-3 codes found that with a
+scoreboard per column and half, the next iteration's first layer of w3_c1
+could issue as soon as the last layer's input had ended (rows 0 and 5 share
+only a parity column), and its first decision write would meet the 66-cycle
+syndrome pass. Our scoreboard counts per block row, and row 0 reads the parity
+column mb-1 at its last edge, so the first pass of an iteration waits for the
+last layer's final message write. Its first decision write then lands at least
+81 cycles after the iteration's last decision write for every row weight from
+3 to 12, against at most 76 cycles of syndrome pass and pipeline, so the guard
+has never been seen to delay a pass. We keep it as a guard because the margin
+rests on the order of the parity columns in row 0.
 
 The throughput of a code follows from its E cycles of CNP input per iteration
 and frame. w3_n192_r12 has 15 entries of Z = 32 (E = 480), so six iterations
 take at least 2,880 cycles, and we measure 2,926 cycles per frame with two
 frames in flight. w3_c1 has E = 1,056 and a floor of 6,336 cycles, and we
 measure 7,790. At Z = 16 a layer is a single pass, so the waits between the
-three layers of a VN and the syndrome guard are no longer hidden behind the
-other slot's passes. No target is set for codes of column weight 3, and the
+three layers of a VN are no longer hidden behind the other slot's passes. No target is set for codes of column weight 3, and the
 3,600-cycle target stays on n192_r12, which keeps its 2,352 cycles.
 
 Job queue
