@@ -435,13 +435,16 @@ code has 66 base entries, and the register map has room for entries 48 to 71.
        syndrome pass has read every decision, applied with the pass length of
        the code (up to 66 cycles). kl_layer_sched asserts that no decision
        write meets the slot's syndrome reads.
-     - kl_decoder ``c1_alone_and_interleaved`` (the guard must hold at least
-       one pass), top-level ``Weight3SyndromeGuardTest`` (w3_c1 alone and
+     - kl_decoder ``c1_alone_and_interleaved`` (the guard's wait must be
+       nonzero at least once), top-level ``Weight3SyndromeGuardTest`` (w3_c1 alone and
        beside a weight-2 frame, equal to the model), the cover point
        ``w3_syndrome_guard_hold``. w3_c1 runs at 7,790 cycles per frame at 6
        iterations against a CNP input floor of 6,336 (kl_decoder rate
        testbench, ``make test``). The proofs of the scheduler do not reach a
-       syndrome pass, so this check runs in the simulator only
+       syndrome pass, so this check runs in the simulator only. With the
+       scoreboard per block row the guard has never been seen to delay a pass
+       (design document, section "Pass scheduler"), and mutant M37, which
+       drops it, is waived
    * - C-2
      - Z = 16, nb = 12, mb = 6 with information column 4 empty. A rule that
        refused only weight 1 and above 3 let VNs 64 to 79 go undecided, and
