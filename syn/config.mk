@@ -36,9 +36,10 @@ export PLACE_DENSITY ?= 0.60
 
 # Per-unit settings, each with its reason
 
-# kl_layer_front has 9,698 pins, too many for the die edge at 45 %
+# kl_layer_front has 17,086 pins with the second other message of weight-3 columns.
+# At 30 % the die edge has places for 13,100 of them, and it needs about 820 um.
 ifeq ($(DESIGN_NAME),kl_layer_front)
-export CORE_UTILIZATION = 30
+export CORE_UTILIZATION = 17
 endif
 
 # kl_dma at 45 % ended with 3 router DRC violations. At 40 % the RTL without the
@@ -54,13 +55,20 @@ ifeq ($(DESIGN_NAME),kl_ratematch)
 export MACRO_PLACE_HALO = 5 5
 endif
 
-# kl_layer_back has 18,363 pins, which need a die edge of about 880 um
+# kl_layer_back has 25,752 pins with the second other message of weight-3 columns,
+# which need a die edge of about 1,240 um. At 19 % it has places for 21,712.
 ifeq ($(DESIGN_NAME),kl_layer_back)
-export CORE_UTILIZATION = 19
+export CORE_UTILIZATION = 13
 endif
 
 # Without a skew limit kl_layer_mem's 288 macros are clocked 330 ps before its registers,
 # and every register-to-macro path then needs that much hold padding
 ifeq ($(DESIGN_NAME),kl_layer_mem)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 40
+
+# With message half C kl_layer_mem has 432 macros and 21,592 pins. At 45 % and a 2 um halo
+# the macro columns along the die edge left fewer tracks than the nets crossing them needed,
+# and global routing ended with 76,699 tracks of overflow.
+export CORE_UTILIZATION = 35
+export MACRO_PLACE_HALO = 5 5
 endif
