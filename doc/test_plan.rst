@@ -27,11 +27,15 @@ and so are not counted on a netlist. A point about the contents of a decoded
 frame or a HARQ slot counts only when the job's record and output matched the
 model. The counts are
 printed at the end of the run and written to ``cover.json`` in the run's build
-folder (``build/top/<test>/<simulator>/cover.json``). The merged report lists
-every point with its total and the runs that hit it, and exits non-zero if a
-point was not hit or no run was found::
+folder (``build/top/<test>/<simulator>/cover.json``). The merged report reads
+only the runs newer than a start stamp, lists every point with its total and
+the runs that hit it, and exits non-zero if a point was not hit, no run was
+found, or a run left no readable cover file::
 
-   python3 dv/top/cover_report.py build/top
+   python3 dv/top/cover_report.py --since build/coverage/start build/top
+
+``make coverage`` passes its own stamp, and under ``make ci`` the one that
+``make test`` writes (``build/test.start``).
 
 The test named for each point is a short one that ``make test`` and
 ``make coverage`` both run. The counts are those of one run of that test on
