@@ -384,7 +384,7 @@ of HIST_CLEAR returns 0, and that HIST_BUSY reads 1 while a pass must still run
        several byte strobes, five short decodes on codes 0 and 15, writes to
        the window, bin 0 read with READ_CLEAR, and HIST_CLEAR with bytes 2
        and 3 only and then byte 1 only.
-     - ID 0x4B4C0101, STATUS 0x3 and then 0x1 once HIST_BUSY falls, every
+     - ID 0x4B4C0102, STATUS 0x3 and then 0x1 once HIST_BUSY falls, every
        read of the window and of HIST_CTRL against the model.
    * - HistTrafficTest
      - 24 decodes on n192_r12, n288_r23 and n384_r13 at several Eb/N0 points
