@@ -68,6 +68,7 @@ async def cycles_per_frame_w3(dut):
 
 
 @pytest.mark.unit
+@pytest.mark.slow
 def test_kl_decoder_rate():
     out = BUILD / "rate" / "rate.json"
     out_w3 = BUILD / "rate" / "rate_w3.json"

@@ -231,6 +231,7 @@ def run(name, sim=None):
 
 
 @pytest.mark.unit
+@pytest.mark.slow
 def test_kl_decoder_w3():
     run("w3")
 

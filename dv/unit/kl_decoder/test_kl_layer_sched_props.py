@@ -105,6 +105,7 @@ def run(name, testcase):
 
 
 @pytest.mark.unit
+@pytest.mark.slow
 def test_kl_layer_sched_props():
     run("default", IMPORTED_TESTS)
 
