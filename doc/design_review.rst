@@ -435,12 +435,12 @@ code has 66 base entries, and the register map has room for entries 48 to 71.
        syndrome pass has read every decision, applied with the pass length of
        the code (up to 66 cycles). kl_layer_sched asserts that no decision
        write meets the slot's syndrome reads.
-     - kl_decoder ``c1_alone_and_interleaved`` (the guard's wait must be
-       nonzero at least once), top-level ``Weight3SyndromeGuardTest`` (w3_c1 alone and
+     - kl_decoder ``c1_alone_and_interleaved`` (``make test-slow``, the
+       guard's wait must be nonzero at least once), top-level ``Weight3SyndromeGuardTest`` (w3_c1 alone and
        beside a weight-2 frame, equal to the model), the cover point
        ``w3_syndrome_guard_hold``. w3_c1 runs at 7,790 cycles per frame at 6
        iterations against a CNP input floor of 6,336 (kl_decoder rate
-       testbench, ``make test``). The proofs of the scheduler do not reach a
+       testbench, ``make test-slow``). The proofs of the scheduler do not reach a
        syndrome pass, so this check runs in the simulator only. With the
        scoreboard per block row the guard has never been seen to delay a pass
        (design document, section "Pass scheduler"), and mutant M37, which
@@ -465,7 +465,7 @@ code has 66 base entries, and the register map has room for entries 48 to 71.
      - The example is row weight 5, E = 480, about 2,980 cycles per frame at
        6 iterations.
      - w3_n192_r12 at 2,926 cycles per frame at 6 iterations (kl_decoder
-       rate testbench, ``make test``) and in the top level
+       rate testbench, ``make test-slow``) and in the top level
        (``Weight3ThroughputTest``, ``make test-slow``)
    * - C-4
      - The decision path prices R_new, R_other1 and R_other2, three 16-entry
@@ -503,4 +503,6 @@ code has 66 base entries, and the register map has room for entries 48 to 71.
        iteration in flight, and kl_layer counts the writes to every message
        word and checks that each decision read sees the same counts as the
        message read of its edge (simulator only).
-     - kl_decoder ``mixed_lone_frames``
+     - kl_decoder ``mixed_lone_frames`` (``make test-slow``), and the
+       top-level ``Weight3DecodeSweepTest``, which decodes w3_mixed_rw12 and
+       w3_n384_r13 frames alone (it failed on the old check)
