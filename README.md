@@ -5,8 +5,8 @@ written in SystemVerilog. It decodes with a layered Extended Min-Sum decoder
 (16 check-node processors, up to 30 iterations), encodes systematically with
 rate matching, keeps 32 HARQ soft-combining slots, and moves descriptors and
 data over a 128-bit AXI4 manager. It also counts, per code, how many decodes
-converged after each iteration count and how many failed. Software programs it
-over AXI4-Lite.
+converged after each iteration count and how many failed. Its codes may mix
+information columns of weight 2 and 3. Software programs it over AXI4-Lite.
 
 ```
             AXI4-Lite                                   AXI4 manager (128 bit)
@@ -27,13 +27,15 @@ over AXI4-Lite.
 
 ## Release
 
-This is release 1.0 of Klatovy-LDPC with the first item of the requirements'
-later work, the on-chip histograms of iterations and failures (register ID
-minor version 1). It has every feature of release 1.0 and the histograms, and
-no known data corruption or hang. The whole top meets 450 MHz at the slow
-corner in synthesis, and every unit, the histogram unit included, is laid out
-alone and meets every layout target. The open points are listed under Known
-issues.
+This is release 1.0 of Klatovy-LDPC with the first two items of the
+requirements' later work: the on-chip histograms of iterations and failures,
+and codes with column weight 3 (register ID minor version 2). It has every
+feature of release 1.0, the histograms and weight-3 codes, and no known data
+corruption or hang. Every code of release 1.0 decodes and encodes as before,
+to the bit and at the same cycle counts. The whole top meets 450 MHz at the
+slow corner in synthesis, and every unit is laid out alone and meets every
+layout target, the 12 units that the change touched on this RTL. The open points are listed under
+Known issues.
 
 ## Features
 
@@ -56,6 +58,7 @@ Each feature is shown by the tests named beside it. Unit tests are in
 | Register accesses served in the order they were accepted, also while the manager holds R or B | kl_regs `random_access_order`, `write_behind_stalled_read`, `read_behind_stalled_write` |
 | Reset from any random start state, on both simulators | top `RandomStartTest` (seeds 2 to 5), `HistResetTest` |
 | Histograms of decode outcomes per code (bins 1 to 30 for OK by iteration count, bin 31 for DECODE_FAIL), ENABLE, a filter on first transmissions or combined decodes, HIST_CLEAR, read-and-clear, saturating 32-bit counters, zero after reset | kl_hist unit tests and proof `kl_hist_count`, top `HistRegisterTest`, `HistTrafficTest`, `HistControlTest`, `HistClearRaceTest`, `HistReadClearTest`, `HistResetTest`, `HistBackToBackTest`, `HistEventQueueTest`, `HistReadErrorTest` |
+| Codes whose information columns have weight 2 or 3, mixed in one code, up to 72 base entries (CODE_COUNT, entries 48 to 71 at 0x300), with a refusal reason for each bad column; decoded with three message halves and encoded bit-exactly with the model | kl_regs `weight3_commit_and_links`, `weight3_refusals`, `weight3_entry_windows`, kl_vnu weight-3 tests, kl_decoder `test_kl_decoder_w3.py` (in `make test-slow`), kl_enc `mixed_codes_random_stalls`, proofs `kl_layer_sched`, `kl_layer_sched_w3`, top `Weight3DecodeSweepTest`, `Weight3EncodeTest`, `Weight3InterleaveTest`, `Weight3SyndromeGuardTest`, `Weight3HarqAbortTest`, `Weight3RegisterTest`, `Weight3AcceptanceTest` (100 frames) |
 
 The design is described in `doc/design.rst`, the ports, registers and memory
 formats in `doc/interface.rst`, the review findings in
@@ -89,7 +92,8 @@ make ci
 which runs `make lint`, `make test`, `make elab`, `make coverage`,
 `make formal` and `make mutants`. `.ci/run` installs what they need and calls
 it. Job counts follow `nproc` (`PYTEST_JOBS`, `FORMAL_PARALLEL` and
-`MUTANTS_PARALLEL` set them), and `BUILD` names the build folder.
+`MUTANTS_PARALLEL` set them), and `BUILD` names the build folder, which make
+passes to the tests in `KL_BUILD_DIR`.
 
 Under `make ci` each test runs once. `dv/ci_targets.txt` gives each test, file
 or folder to `make test` (the simulator) or to `make coverage` (Verilator), and
@@ -101,34 +105,37 @@ serves every test, along with the few unit runs that the line and branch report
 needs beside it. A developer's `make test` and `make coverage` still run every
 test, and `CI_SPLIT=1` gives them the split of `make ci`. Note that a test that
 moves to `make test` leaves the coverage report, so a change to the list is
-checked with `make coverage CI_SPLIT=1`.
+checked with `make test CI_SPLIT=1` and then `make coverage CI_SPLIT=1`. Under
+the split the cover point report reads the top-level runs of both, counted
+from the start of `make test`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build, with flops and with macro models |
 | `make test` | model tests, every unit testbench and the shorter top-level tests on the simulator (under `make ci` only those that `dv/ci_targets.txt` gives it), from a random start state with assertions on |
 | `make elab` | elaboration of the whole design with no latch, loop, undriven or multiply driven net |
-| `make coverage` | the same tests on Verilator (under `make ci` only those of `dv/ci_targets.txt`), one merged line and branch report of `rtl/` that fails below 90 %, then the top-level cover points from the runs of both targets, which fail if one is not hit |
+| `make coverage` | the same tests on Verilator (under `make ci` only those of `dv/ci_targets.txt`), one merged line and branch report of `rtl/` that fails below 90 %, then the top-level cover points of the runs since the target started (under `make ci`, since `make test` started), which fail if a point is not hit or a run left no readable cover file |
 | `make formal` | every proof in `formal/` (`formal/README.rst`) |
-| `make mutants` | all 34 rows of `dv/mutants/mutants.csv` |
-| `make test-slow` | the 200-frame acceptance run, the throughput run and the longer top-level tests |
+| `make mutants` | all 36 rows of `dv/mutants/mutants.csv` |
+| `make test-slow` | the 200-frame acceptance run, the 100-frame weight-3 acceptance run, the throughput runs, the longer top-level tests, the decoder testbench's weight-3 runs, rate figures and full run with the scheduler's proof checks, and the unit testbench runs forced onto Verilator (`*_verilator`) |
 | `make synth`, `make synth-<unit>` | synthesis of the whole top or of one unit at the slow corner |
 | `make pnr PNR_UNIT=<unit>`, `make pnr-equiv`, `make pnr-report` | layout of one unit, equivalence of its routed netlist, and the table of every laid-out unit (`syn/README.rst`) |
-| `make gate-sim`, `make gate-reset` | the synthesized top in the simulator: one decode, and reset from X |
+| `make gate-sim`, `make gate-reset` | the synthesized top in the simulator: one decode of a release-1.0 code and one of a weight-3 code (`KL_GATE_CODES`), and reset from X |
 | `make accuracy` | the accuracy and HARQ studies on the model |
 
 The CPU time of each target under `make ci` (`CI_SPLIT=1`), user and system
-time of the whole process tree, was measured on this machine with 3 parallel
-jobs (`PYTEST_JOBS=3`, `FORMAL_PARALLEL=3`) and a fresh build folder, while
-other work loaded the machine. `make mutants` was not measured with them.
+time of the whole process tree, was measured on this 8-core machine with
+`nproc` parallel jobs and a fresh build folder, with nothing else running,
+except where a row says otherwise.
 
 | Make target | CPU time | What it ran |
 |---|---|---|
-| `make lint` | 1.0 min | four lint runs |
-| `make test` | 14.1 min | 214 tests on the simulator |
+| `make lint` | about 1 min | four lint runs |
+| `make test` | 56.2 min measured before the decoder testbench's weight-3 runs, rate figures and full proof-check run (23.6 min together) moved to `make test-slow`, so about 32.6 min | 284 tests on the simulator, now 281 |
 | `make elab` | under 0.1 min | one elaboration |
-| `make coverage` | 22.3 min | 41 tests on Verilator, including the build of their 5 models (the top level's takes about 5 min) |
-| `make formal` | 13.7 min | 23 proofs |
+| `make coverage` | 62.4 min | 47 tests on Verilator, including the build of their models (8.5 min of it the weight-3 top-level tests) |
+| `make formal` | not measured alone; 13.7 min for the 23 proofs of the last landing, and each of the 3 new ones runs up to five minutes | 26 proofs |
+| `make mutants` | 7.4 min, 2.7 of it on the clean RTL (the runner's own count in `.ci/run`) | 36 rows |
 | `.ci/run` package install | 0.2 min | pip, with an empty cache |
 
 The tools that run each step and their versions are listed in
@@ -142,23 +149,29 @@ figures.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Decoder core, n192_r12 at 6 iterations, two frames in flight | 3,600 cycles per frame | 2,352 cycles per frame | `make test` (kl_decoder rate testbench) |
-| Decoder core, n384_r56 (Z = 16, row weight 12) at 6 iterations | none given | 5,728 cycles per frame (CNP input floor 4,608) | `make test` (kl_decoder rate testbench) |
+| Decoder core, n192_r12 at 6 iterations, two frames in flight | 3,600 cycles per frame | 2,352 cycles per frame | `make test-slow` (kl_decoder rate testbench) |
+| Decoder core, n384_r56 (Z = 16, row weight 12) at 6 iterations | none given | 5,728 cycles per frame (CNP input floor 4,608) | `make test-slow` (kl_decoder rate testbench) |
+| Decoder core, w3_n192_r12 (Z = 32, weight-3 information columns, row weight 5) at 6 iterations | none given | 2,926 cycles per frame (CNP input floor 2,880) | `make test-slow` (kl_decoder rate testbench) |
+| Decoder core, w3_c1 (Z = 16, nb = 24, mb = 6, row weight 11, 66 entries) at 6 iterations | none given | 7,790 cycles per frame (CNP input floor 6,336) | `make test-slow` (kl_decoder rate testbench) |
 | CNP input rate for rows of weight 12 | one row every 192 cycles | one every 192 cycles | `make test` (kl_cnp `test_kl_cnp_weight12_every_192`) |
-| Top level, n192_r12 at 6 iterations, back-to-back stream, 200-cycle memory read latency, load and unload overlapped | 3,600 cycles per frame | 2,266 cycles per frame (about 114 Mb/s at 450 MHz) | `make test-slow` (top-level `ThroughputTest`) |
-| Acceptance, 200 frames across the four test codes and four Eb/N0 points each | output bits, iteration counts and syndrome weights equal to the model's | all 200 equal; the 300-descriptor mixed traffic run also equal, 301 of 301 jobs, and the long histogram traffic run 123 of 123 jobs with every bin equal (all 17 slow tests pass on this RTL) | `make test-slow` (top-level `AcceptanceTest`, `MixedTrafficLongTest`) |
-| Fixed-point model against the float FFT-domain sum-product, n192_r12, FER 1e-2, 2,000 frames a point, 30 iterations | within 0.25 dB | 0.148 dB (1.898 against 1.750 dB, offset 3), from an earlier run on the same model | `make accuracy` |
-| HARQ, n192_r12, 300 model frames at 1.5 dB per version | combined at least as good as either version | 300 combined, 209 and 215 alone, from an earlier run on the same model | `make accuracy` |
-| Line and branch coverage of `rtl/`, every test that `make ci` runs, merged | 90 % each | 96.2 % of lines, 95.9 % of branches, no exclusions (under `make ci`, where the unit testbenches run on the simulator only) | `make coverage` in `make ci` |
-| Top-level cover points of `doc/test_plan.rst` | every point hit | 59 of 59 (38 of release 1.0, 21 of the histograms) | `make coverage` in `make ci` |
-| Proofs (formal/README.rst) | every job decided | 23 of 23 pass: 10 unbounded, 13 bounded at 8 to 808 cycles (two of them cover checks) | `make formal` |
-| Mutants, 34 deliberate one-line test bugs | every row killed or proved equivalent, at most two waived | 27 killed, 7 proved equivalent with eqy from reset, none waived; 3.0 CPU minutes in `.ci/run` | `make mutants` (proofs by `python3 dv/mutants/equiv.py MNN`) |
-| Whole top, worst setup slack at the slow corner, ideal clock | 0 ps or more | +42.2 ps in kl_dma's write manager (1,114,300 cells, 255,242 registers, 483 macros, 224,957 um²), no endpoint below zero, and +10 ps by the estimate of the layout | `make synth` |
-| Units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | all 21 units met, the least margin kl_layer_back +32.2, kl_dma +36.0, kl_layer_jobs +64.4 and kl_layer_front +79.4 ps, the rest +164.3 ps or more (kl_hist +623.7 ps) | `make synth-<unit>` (run by `make pnr`) |
-| Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | 21 units, kl_hist included: every net routed, no DRC violation, delays on every port and no negative slack in all, with input delays against a virtual clock that has each unit's clock tree latency; the least margins +291.2 ps setup at WC (kl_layer_jobs) and +4.2 ps hold at BC (kl_dma), kl_layer_mem +382.7 and +27.9 ps, kl_hist +793.7 and +12.5 ps; 17,436 hold buffers in all (125 in kl_hist), against 401,647 in the other 20 with input delays against the ideal clock | `make pnr PNR_UNIT=<unit>`, `make pnr-report` |
-| Routed netlists against their RTL | equivalent | all 21 equivalent | `make pnr-equiv PNR_UNIT=<unit>`, `make pnr-report` |
-| Synthesized top in the simulator: one n192_r12 decode, and reset from X | decode equal to the model, every control output known after reset | both pass on the netlist of this RTL (the decode in 13.5 minutes, 11 control outputs known for 48 cycles after reset) | `make gate-sim`, `make gate-reset` |
-| `.ci/run` on a clean clone with an empty HOME | about an hour on 2 cores, under about 100 CPU minutes | exit 0 in 822 s on this 8-core machine with nothing else running, 53.9 minutes of CPU time (user and system of every child), so about half an hour on 2 cores by estimate (not run on 2 cores) | `.ci/run` |
+| Top level, n192_r12 at 6 iterations, back-to-back stream, 200-cycle memory read latency, load and unload overlapped | 3,600 cycles per frame | 2,266 cycles per frame (about 114 Mb/s at 450 MHz), the same as release 1.0 | `make test-slow` (top-level `ThroughputTest`) |
+| Top level, the same stream of w3_n192_r12 and of w3_c1 | none given | 2,813 and 7,469 cycles per frame | `make test-slow` (top-level `Weight3ThroughputTest`) |
+| Encoder, request to last codeword beat | none given | 84 cycles for w3_n192_r12, 147 for w3_c1 (66 entries), against 129 for the 48-entry n384_r56 | `make test` (kl_enc `encode_cycles`) |
+| Acceptance, 200 frames across the four test codes and four Eb/N0 points each | output bits, iteration counts and syndrome weights equal to the model's | all 200 equal, with the mixed traffic and long histogram traffic runs also equal (the 12 slow top-level tests of release 1.0 and the histograms pass on this RTL) | `make test-slow` (top-level `AcceptanceTest`, `MixedTrafficLongTest`, `HistTrafficLongTest`) |
+| Acceptance of weight-3 codes, 100 frames over w3_n192_r12 and w3_c1 at several Eb/N0 points | output bits, iteration counts and syndrome weights equal to the model's | all 100 equal | `make test-slow` (top-level `Weight3AcceptanceTest`) |
+| Fixed-point model against the float FFT-domain sum-product, n192_r12, FER 1e-2, 2,000 frames a point, 30 iterations | within 0.25 dB | 0.148 dB (1.898 against 1.750 dB, offset 3), from a run before the weight-3 change, whose model gives release-1.0 codes the same decisions (model test of the recorded release-1.0 results) | `make accuracy` |
+| The same gap on w3_n192_r12, 400 frames a point (a reduced run) | none given | 0.594 dB at offset 3 (2.369 against 1.774 dB), 0.165 dB at offset 1, 0.302 dB at offset 2 | `make accuracy` (reduced frame counts) |
+| HARQ, n192_r12, 300 model frames at 1.5 dB per version | combined at least as good as either version | 300 combined, 209 and 215 alone, from a run before the weight-3 change (release-1.0 decisions unchanged, as above) | `make accuracy` |
+| Line and branch coverage of `rtl/`, every test that `make ci` runs, merged | 90 % each | 96.4 % of lines, 96.2 % of branches, no exclusions (under `make ci`, where the unit testbenches run on the simulator only) | `make coverage` in `make ci` |
+| Top-level cover points of `doc/test_plan.rst` | every point hit | 63 of 63 (38 of release 1.0, 21 of the histograms, 4 of weight-3 codes) | `make coverage` in `make ci` |
+| Proofs (formal/README.rst) | every job decided | 26 of 26 pass: 10 unbounded, 16 bounded at 8 to 808 cycles (three of them reach or cover checks), the pass scheduler's at 100, 204 and 232 cycles | `make formal` |
+| Mutants, 36 deliberate one-line test bugs | every row killed or proved equivalent, at most two waived | 28 killed, 7 proved equivalent with eqy from reset, 1 waived (M37, the syndrome guard, see Known issues) | `make mutants` (proofs by `python3 dv/mutants/equiv.py MNN`) |
+| Whole top, worst setup slack at the slow corner, ideal clock | 0 ps or more | +97.0 ps in kl_jobq (1,234,652 cells, 278,915 registers, 630 macros, 253,981 um²), no endpoint below zero; against release 1.0 with the histograms, 10.8 % more cells, 9.3 % more registers, 147 more macros (the message half C and the code table's entries 48 to 71) and 12.9 % more area; the changed units' least margins are kl_layer_back +175.8 ps and kl_enc +161.7 ps | `make synth` (run by `make gate-sim`) |
+| Units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | every unit met. Of the units changed for weight-3 codes: kl_layer_sched +210, kl_layer_back +330, kl_layer_front +419, kl_regs +514, kl_vnu_msg +939.1, kl_vnu_dec +1,029.0 and kl_enc +226.6 ps; the unchanged units as in release 1.0 (kl_dma +36.0 ps the least) | `make synth-<unit>` (run by `make pnr`) |
+| Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | 21 units: the 12 whose RTL or file list changed for weight-3 codes laid out again on this RTL (kl_regs, kl_enc, kl_ratematch, kl_vnu_msg, kl_vnu_dec and the seven kl_layer units), the other 9 from release 1.0; every net routed, no DRC violation, delays on every port and no negative slack in all; the least margins +220.3 ps setup at WC (kl_layer_jobs) and +4.2 ps hold at BC (kl_dma, release 1.0), of the new layouts +7.3 ps hold at BC (kl_vnu_msg); kl_layer_mem 363,553 routed cells, +296.7 and +11.3 ps. kl_layer_front, kl_layer_back and kl_layer_mem needed a lower utilization (and kl_layer_mem a wider macro halo) to place their pins and route, each with its reason in syn/config.mk | `make pnr PNR_UNIT=<unit>`, `make pnr-report` (exit 0 over the 12 new layouts; over all 21 it flags the 9 old ones as made from the package of release 1.0) |
+| Routed netlists against their RTL | equivalent | all 21 equivalent (12 on this RTL) | `make pnr-equiv PNR_UNIT=<unit>`, `make pnr-report` |
+| Synthesized top in the simulator: one n192_r12 decode and one w3_n192_r12 decode, and reset from X | decodes equal to the model, every control output known after reset | both pass on the netlist of this RTL (the two decodes in 59 minutes on a loaded machine, 11 control outputs known for 48 cycles after reset) | `make gate-sim`, `make gate-reset` |
+| `.ci/run` on a clean clone with an empty HOME | about an hour on 2 cores, under about 100 CPU minutes | exit 0 in 54 minutes on this 8-core machine while layouts, gate-level runs and slow tests loaded it (load about 15), 184 minutes of CPU time (user and system of every child), before the three decoder runs moved to `make test-slow`; by the unloaded figures above about 128 CPU minutes, so about 64 minutes on 2 cores by estimate (not run on 2 cores). Over the aim, see Known issues | `.ci/run` |
 
 ## Known issues
 
@@ -196,12 +209,54 @@ figures.
   completion records wait behind a full event queue meanwhile. The
   specification allows this and gives no upper bound on how long HIST_BUSY
   stays set, so the tests check it only from below.
-- The 13 `*_verilator` tests of the unit testbenches run in no make target
-  (every target leaves out that marker). The same testbenches run on Verilator
-  inside `make coverage`.
 - The coverage report counts only the files that some Verilator run compiles.
   All 58 files of `rtl/` are in it today, but a file reached only by tests on
-  the simulator would drop out without a warning. `dv/top/cover_report.py`
-  also counts stale cover files in a developer's build folder.
+  the simulator would drop out without a warning.
+- The syndrome guard of the pass scheduler has never been seen to delay a
+  pass. With the scoreboard per block row, the first pass of an iteration
+  waits for the last layer's final message write, which by our reasoning puts
+  its first decision write at least 81 cycles after the iteration's last one,
+  against at most 76 cycles of syndrome pass (design document, section "Pass
+  scheduler"). So no test can catch its removal, and mutant M37, which drops
+  it, is waived with that reason. The cover point `w3_syndrome_guard_hold`
+  counts walks in which the guard's wait is nonzero, not passes that it
+  delayed. No decision write has met a syndrome read in any run, which
+  kl_layer_sched asserts.
+- The proofs of the pass scheduler are bounded (100 cycles with two decoder
+  slots and any code of 3 block rows and 4 columns, 232 cycles with one slot
+  and one all-weight-3 code of 3 block rows) at Z = 16, and reach no syndrome
+  pass, so the check that no decision write meets the slot's syndrome reads
+  runs in the simulator only. That each decision read sees the words its
+  message read saw is checked word by word in the simulator only
+  (formal/README.rst).
+- On w3_n192_r12 the fixed-point model at the reset CNP_OFFSET of 3 is
+  0.594 dB from the float reference at FER 1e-2, and 0.165 dB at offset 1, from
+  a reduced run of 400 frames a point (`make accuracy` with reduced counts;
+  about four frame errors a point at FER 1e-2, so the ranking of offsets is
+  rough). CNP_OFFSET is one register for every code, so software that mixes
+  weight-2 and weight-3 codes must choose one offset for both. No target is
+  set for weight-3 codes.
+- The weight-3 codes decode at Z = 16 well above their CNP input floor
+  (w3_c1 7,790 cycles per frame against 6,336 in the decoder testbench),
+  because the waits between a VN's three layers are not hidden behind the
+  other decoder slot. No target is set for them.
+- The CPU time of `.ci/run` is over the aim of about 100 minutes: about 128
+  CPU minutes by the unloaded figures of each target (184 measured on a
+  loaded machine). `make coverage` grew from 22.3 to 62.4 CPU minutes, of
+  which only 8.5 are the new weight-3 tests, so the release-1.0 top-level
+  tests run much longer on Verilator than in the last landing's measurement.
+  The cause was not found. The three longest decoder testbench runs moved to
+  `make test-slow`, and nothing else was cut.
+- `make pnr-report` over all 21 units in one build folder flags the 9 units
+  that were not laid out again (kl_ecn, kl_perm, kl_intrinsic, kl_unload,
+  kl_jobq, kl_dma, kl_cnp_proc, kl_cnp_sched and kl_hist), because their
+  layouts record the shared package of release 1.0 as an input. Their RTL
+  did not change, and they use none of the package's changed parts, but they
+  were not laid out again on this RTL (about 1 to 1.5 hours on 2 cores).
+- The new layouts have thin hold margins at BC in kl_vnu_msg (+7.3 ps),
+  kl_vnu_dec (+7.9 ps), kl_enc (+10.5 ps), kl_layer_back (+10.8 ps) and
+  kl_layer_mem (+11.3 ps, +27.9 ps in release 1.0), and synthesis's estimate
+  of the whole top's layout met the clock with 5 ps to spare, on a path in
+  kl_layer_back that meets by +266.0 ps when the unit is laid out alone.
 - Verilator 5.052 computes `128'(word >> n)` wrongly when `word` is a packed
   two-dimensional array. kl_ratematch_rx uses a flat vector to avoid it.
