@@ -33,9 +33,9 @@ and codes with column weight 3 (register ID minor version 2). It has every
 feature of release 1.0, the histograms and weight-3 codes, and no known data
 corruption or hang. Every code of release 1.0 decodes and encodes as before,
 to the bit and at the same cycle counts. The whole top meets 450 MHz at the
-slow corner in synthesis, and every unit is laid out alone and meets every
-layout target, the 12 units that the change touched on this RTL. The open points are listed under
-Known issues.
+slow corner in synthesis, and every unit laid out alone meets every layout
+target (the 12 units that the change touched were laid out again on this
+RTL). The open points are listed under Known issues.
 
 ## Features
 
