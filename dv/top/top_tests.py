@@ -179,6 +179,24 @@ class KlBaseTest(uvm_test):
             await self.clear_irq()
             await self.drain()
 
+    async def stream_throughput(self, code):
+        """Streams self.frames non-converging frames of one code at 6 iterations on ring 0 and
+        returns the cycles per frame between completions once the stream has settled, also
+        written to KL_THROUGHPUT_FILE."""
+        items = []
+        for number in range(self.frames):
+            data = non_converging_llrs(code, number % 4, code.buf_len, 6, self.env.model.cnp_offset, self.rng)
+            items.append(self.decode_descriptor(code, data, rv=number % 4, slot=number % 32, iter_limit=6))
+        await self.post(0, items)
+        await self.wait_for_completions()
+
+        times = self.env.checker.checker.cpl_response_cycles[-self.frames :]
+        settled = times[self.frames // 4 :]
+        per_frame = (settled[-1] - settled[0]) / (len(settled) - 1)
+        with open(os.environ.get("KL_THROUGHPUT_FILE", "throughput.txt"), "w") as handle:
+            handle.write(f"{per_frame:.1f}\n")
+        return per_frame
+
     async def clear_irq(self):
         status = await self.read(job.IRQ_STATUS)
         if status:
@@ -797,20 +815,8 @@ class ThroughputTest(KlBaseTest):
     cpl_size_log2 = 7
 
     async def body(self):
-        code = codes.load("n192_r12")
-        items = []
-        for number in range(self.frames):
-            data = non_converging_llrs(code, number % 4, code.buf_len, 6, self.env.model.cnp_offset, self.rng)
-            items.append(self.decode_descriptor(code, data, rv=number % 4, slot=number % 32, iter_limit=6))
-        await self.post(0, items)
-        await self.wait_for_completions()
-
-        times = self.env.checker.checker.cpl_response_cycles[-self.frames :]
-        settled = times[self.frames // 4 :]
-        per_frame = (settled[-1] - settled[0]) / (len(settled) - 1)
+        per_frame = await self.stream_throughput(codes.load("n192_r12"))
         self.logger.info(f"throughput: {per_frame:.0f} cycles per frame at 6 iterations (target {THROUGHPUT_TARGET})")
-        with open(os.environ.get("KL_THROUGHPUT_FILE", "throughput.txt"), "w") as handle:
-            handle.write(f"{per_frame:.1f}\n")
         assert per_frame <= THROUGHPUT_TARGET, f"{per_frame:.0f} cycles per frame, target {THROUGHPUT_TARGET}"
 
 

@@ -506,16 +506,5 @@ class Weight3ThroughputTest(Weight3BaseTest):
 
     async def body(self):
         code = codes.load(self.code_names[0])
-        items = []
-        for number in range(self.frames):
-            data = non_converging_llrs(code, number % 4, code.buf_len, 6, self.env.model.cnp_offset, self.rng)
-            items.append(self.decode_descriptor(code, data, rv=number % 4, slot=number % 32, iter_limit=6))
-        await self.post(0, items)
-        await self.wait_for_completions()
-
-        times = self.env.checker.checker.cpl_response_cycles[-self.frames :]
-        settled = times[self.frames // 4 :]
-        per_frame = (settled[-1] - settled[0]) / (len(settled) - 1)
+        per_frame = await self.stream_throughput(code)
         self.logger.info(f"throughput: {per_frame:.0f} cycles per frame at 6 iterations on {code.name}")
-        with open(os.environ.get("KL_THROUGHPUT_FILE", "throughput.txt"), "w") as handle:
-            handle.write(f"{per_frame:.1f}\n")
