@@ -20,7 +20,8 @@ def noisy_frames(this, frames, ebn0, seed):
 
 
 def decode_by_edges(this, llr, iter_limit, offset):
-    """One frame, edge by edge from the expanded H, as the schedule is written."""
+    """One frame, edge by edge from the expanded H, as the schedule is written. The message
+    of an edge reads every other edge of its VN, one for weight 2 and two for weight 3."""
     h = this.H()
     z = this.z
     icost = ems.intrinsic(llr)
@@ -29,48 +30,80 @@ def decode_by_edges(this, llr, iter_limit, offset):
     stored = {}
     blank = (np.arange(16), np.zeros(16, dtype=int), 16)
 
+    def message(check, v):
+        found = stored.get((check, v))
+        return (blank, True) if found is None else (found, False)
+
     for iteration in range(1, iter_limit + 1):
         for layer in range(this.mb):
             checks = range(layer * z, (layer + 1) * z)
             # a row's entries are in column order, which is VN order within the row
             edges = [(check, v) for check in checks for v in np.flatnonzero(h[check])]
-            others = []
+            syms, costs = [], []
             for check, v in edges:
-                other_check = [c for c in checks_of_vn[v] if c != check][0]
-                others.append(stored.get((other_check, v)))
-            uniform = np.array([other is None for other in others])
-            other_sym = np.array([(blank if o is None else o)[0] for o in others])
-            other_cost = np.array([(blank if o is None else o)[1] for o in others])
-            other_found = np.array([(blank if o is None else o)[2] for o in others])
-            vns = np.array([v for _, v in edges])
-            coefs = np.array([h[check, v] for check, v in edges])
-            sym, cost, _ = ems.vn_message(icost[vns], other_sym, other_cost, other_found, uniform, shortened[vns], offset)
+                others = [message(c, v) for c in checks_of_vn[v] if c != check]
+                (first, first_uniform) = others[0]
+                second = None
+                if len(others) == 2:
+                    second = (*others[1][0], others[1][1])
+                sym, cost, _ = ems.vn_message(
+                    icost[v], *first, first_uniform, shortened[v], offset, second=second
+                )
+                syms.append(gf.mul(sym, h[check, v]))
+                costs.append(cost)
             dc = len(edges) // z
-            out = ems.check_node(gf.mul(sym, coefs[:, None]).reshape(z, dc, 16), cost.reshape(z, dc, 16), offset)
-            out_sym = gf.div(out[0].reshape(-1, 16), coefs[:, None])
-            out_cost = out[1].reshape(-1, 16)
-            out_found = out[2].reshape(-1)
-            for index, edge in enumerate(edges):
-                stored[edge] = (out_sym[index], out_cost[index], out_found[index])
+            out = ems.check_node(np.array(syms).reshape(z, dc, 16), np.array(costs).reshape(z, dc, 16), offset)
+            for index, (check, v) in enumerate(edges):
+                k = index % dc
+                row = index // dc
+                stored[(check, v)] = (gf.div(out[0][row, k], h[check, v]), out[1][row, k], out[2][row, k])
         decisions = np.zeros(this.n, dtype=int)
         for v in range(this.n):
-            a = stored[(checks_of_vn[v][0], v)]
-            b = stored[(checks_of_vn[v][1], v)]
-            decisions[v] = ems.decision(icost[v], *a, False, *b, False, shortened[v], offset)
+            parts = [stored[(c, v)] for c in checks_of_vn[v]]
+            third = (*parts[2], False) if len(parts) == 3 else None
+            decisions[v] = ems.decision(icost[v], *parts[0], False, *parts[1], False, shortened[v], offset, third)
         weight = int(np.count_nonzero(this.syndrome(decisions)))
         if weight == 0 or iteration == iter_limit:
             return decisions, iteration, weight
 
 
-@pytest.mark.parametrize("name", GOOD)
-def test_noise_free_frames_decode_in_one_iteration(name):
-    this = codes.load(name)
-    words = galois_ref.random_codewords(this, 6, np.random.default_rng(21))
-    for offset in (1, 3, 12):
+def check_one_iteration(this, frames, seed, offsets):
+    words = galois_ref.random_codewords(this, frames, np.random.default_rng(seed))
+    for offset in offsets:
         decisions, iterations, weight = decoder.decode(this, noise_free(this, words), 10, offset)
         assert np.all(iterations == 1)
         assert np.all(weight == 0)
         assert np.array_equal(decisions, words)
+
+
+def check_against_edges(this, soft, iter_limit, offset):
+    decisions, iterations, weight = decoder.decode(this, soft, iter_limit, offset)
+    for frame in range(len(soft)):
+        expected = decode_by_edges(this, soft[frame], iter_limit, offset)
+        assert np.array_equal(decisions[frame], expected[0])
+        assert iterations[frame] == expected[1]
+        assert weight[frame] == expected[2]
+
+
+def check_early_stop(this, soft, limit, offset, step):
+    """Syndrome weights, early stop and pinned shortened symbols of a batch, and every step-th
+    frame decoded alone against the batch. Returns the iteration counts."""
+    decisions, iterations, weight = decoder.decode(this, soft, limit, offset)
+    assert np.array_equal(weight, galois_ref.syndrome_weight(this, decisions))
+    assert np.all((weight == 0) | (iterations == limit))
+    assert np.all(decisions[:, this.shortened_mask()] == 0)
+    # frames decoded alone agree with the batch, whatever their iteration counts
+    assert len(set(iterations.tolist())) > 1
+    for frame in range(0, len(soft), step):
+        alone = decoder.decode(this, soft[frame : frame + 1], limit, offset)
+        assert np.array_equal(alone[0][0], decisions[frame])
+        assert alone[1][0] == iterations[frame] and alone[2][0] == weight[frame]
+    return iterations
+
+
+@pytest.mark.parametrize("name", GOOD)
+def test_noise_free_frames_decode_in_one_iteration(name):
+    check_one_iteration(codes.load(name), 6, 21, (1, 3, 12))
 
 
 @pytest.mark.parametrize(
@@ -84,32 +117,18 @@ def test_noise_free_frames_decode_in_one_iteration(name):
 )
 def test_batch_matches_edge_by_edge_schedule(name, ebn0, frames):
     this = codes.load(name)
-    words, soft = noisy_frames(this, frames, ebn0, 31)
-    decisions, iterations, weight = decoder.decode(this, soft, 4, 3)
-    for frame in range(frames):
-        expected = decode_by_edges(this, soft[frame], 4, 3)
-        assert np.array_equal(decisions[frame], expected[0])
-        assert iterations[frame] == expected[1]
-        assert weight[frame] == expected[2]
+    _, soft = noisy_frames(this, frames, ebn0, 31)
+    check_against_edges(this, soft, 4, 3)
 
 
 @pytest.mark.parametrize("name", GOOD)
 def test_syndrome_weight_and_early_stop(name):
     this = codes.load(name)
     ebn0 = {"n192_r12": 2.0, "n384_r13": 2.5, "n384_r56": 3.8, "n288_r23": 2.6}[name]
-    words, soft = noisy_frames(this, 24, ebn0, 41)
+    _, soft = noisy_frames(this, 24, ebn0, 41)
     limit = 6
-    decisions, iterations, weight = decoder.decode(this, soft, limit, 3)
-    assert np.array_equal(weight, galois_ref.syndrome_weight(this, decisions))
+    iterations = check_early_stop(this, soft, limit, 3, 8)
     assert np.all((iterations >= 1) & (iterations <= limit))
-    assert np.all((weight == 0) | (iterations == limit))
-    assert np.all(decisions[:, this.shortened_mask()] == 0)
-    # frames decoded alone agree with the batch, whatever their iteration counts
-    assert len(set(iterations.tolist())) > 1
-    for frame in range(0, 24, 8):
-        alone = decoder.decode(this, soft[frame : frame + 1], limit, 3)
-        assert np.array_equal(alone[0][0], decisions[frame])
-        assert alone[1][0] == iterations[frame] and alone[2][0] == weight[frame]
 
 
 def test_shortened_symbols_are_pinned():

@@ -22,6 +22,26 @@ def test_check_node_equals_direct_convolution():
             assert np.allclose(out[frame, k], expected / expected.sum(), atol=1e-12)
 
 
+def check_float_noise_free(this, frames, seed):
+    words = galois_ref.random_codewords(this, frames, np.random.default_rng(seed))
+    llr = np.where(channel.symbol_bits(words) == 1, -8.0, 8.0)
+    llr[:, this.punctured_mask() | this.shortened_mask()] = 0.0
+    decisions, iterations, weight = fft_spa.decode(this, llr, 10)
+    assert np.array_equal(decisions, words)
+    assert np.all(iterations == 1) and np.all(weight == 0)
+
+
+def check_float_convergence(this, frames, ebn0, seed, errors):
+    """Noisy frames over 20 iterations, of which at most errors may stay wrong."""
+    rng = np.random.default_rng(seed)
+    words = galois_ref.random_codewords(this, frames, rng)
+    llr = channel.transmit(words, ebn0, channel.rate(this), rng)
+    decisions, iterations, weight = fft_spa.decode(this, llr, 20)
+    assert np.array_equal(weight, galois_ref.syndrome_weight(this, decisions))
+    assert np.count_nonzero(np.any(decisions != words, axis=1)) <= errors
+    assert iterations.max() > 1
+
+
 def test_channel_probabilities():
     llr = np.array([[2.0, -1.0, 0.0, 0.5, -3.0, 1.0]])
     p = fft_spa.channel_probabilities(llr)
@@ -32,21 +52,8 @@ def test_channel_probabilities():
 
 @pytest.mark.parametrize("name", ["n192_r12", "n384_r56"])
 def test_noise_free_frames_decode_in_one_iteration(name):
-    this = codes.load(name)
-    words = galois_ref.random_codewords(this, 4, np.random.default_rng(82))
-    llr = np.where(channel.symbol_bits(words) == 1, -8.0, 8.0)
-    llr[:, this.punctured_mask() | this.shortened_mask()] = 0.0
-    decisions, iterations, weight = fft_spa.decode(this, llr, 10)
-    assert np.array_equal(decisions, words)
-    assert np.all(iterations == 1) and np.all(weight == 0)
+    check_float_noise_free(codes.load(name), 4, 82)
 
 
 def test_noisy_frames_converge():
-    this = codes.load("n192_r12")
-    rng = np.random.default_rng(83)
-    words = galois_ref.random_codewords(this, 60, rng)
-    llr = channel.transmit(words, 2.5, channel.rate(this), rng)
-    decisions, iterations, weight = fft_spa.decode(this, llr, 20)
-    assert np.array_equal(weight, galois_ref.syndrome_weight(this, decisions))
-    assert np.count_nonzero(np.any(decisions != words, axis=1)) <= 3
-    assert iterations.max() > 1
+    check_float_convergence(codes.load("n192_r12"), 60, 2.5, 83, 3)

@@ -201,13 +201,15 @@ def test_ring_registers_locked_while_enabled():
     assert regs.read(job.RING_SIZE + ring) == 4 and regs.read(job.RING_BASE_LO + ring) == 0
 
 
-def program(regs, index, code):
+def program(regs, index, code, count=None):
+    """Loads a code into table slot index through the registers and commits it. CODE_COUNT is
+    left alone for a code whose count is 0, unless a count is given."""
     regs.write(job.CODE_SEL, index)
     dim, rm, k0_01, k0_23, entries = job.code_register_values(code)
     for address, value in ((job.CODE_DIM, dim), (job.CODE_RM, rm), (job.CODE_K0_01, k0_01), (job.CODE_K0_23, k0_23)):
         regs.write(address, value)
-    if code.count:
-        regs.write(job.CODE_COUNT, code.count)
+    if count is not None or code.count:
+        regs.write(job.CODE_COUNT, code.count if count is None else count)
     for entry, value in enumerate(entries):
         regs.write(job.entry_address(entry), value)
     regs.write(job.CODE_CTRL, job.CODE_COMMIT)

@@ -4,9 +4,13 @@ import hashlib
 import numpy as np
 import pytest
 
-from klmodel import channel, decoder, ems, encoder, fft_spa, galois_ref, gf, hist, job, ratematch
+from klmodel import channel, decoder, ems, encoder, galois_ref, hist, job, ratematch
 from klmodel import code as codes
 from klmodel.code import Code
+from test_code import spec_h
+from test_decoder import check_against_edges, check_early_stop, check_one_iteration, noisy_frames
+from test_fft_spa import check_float_convergence, check_float_noise_free
+from test_job import noise_free_llrs, program
 
 GF = galois_ref.GF
 WEIGHT3 = ["w3_n192_r12", "w3_n384_r13", "w3_mixed_rw12", "w3_c1", "w3_z64"]
@@ -28,25 +32,6 @@ def column_weights(this):
 
 def row_weights(this):
     return np.bincount([row for row, _, _, _ in this.entries], minlength=this.mb)
-
-
-def spec_h(this):
-    h = GF.Zeros((this.mb * this.z, this.n))
-    for row, col, shift, coef in this.entries:
-        for i in range(this.z):
-            h[row * this.z + i, col * this.z + (i + shift) % this.z] = coef
-    return h
-
-
-def noise_free(this, words):
-    return channel.plain_soft(this, np.where(channel.symbol_bits(words) == 1, -32, 31))
-
-
-def noisy_frames(this, frames, ebn0, seed):
-    rng = np.random.default_rng(seed)
-    words = galois_ref.random_codewords(this, frames, rng)
-    llr = channel.transmit(words, ebn0, channel.rate(this), rng)
-    return words, channel.plain_soft(this, channel.quantize(llr))
 
 
 def edited(base, drop=(), add=(), count=None):
@@ -200,12 +185,7 @@ def test_first_failing_reason_still_wins():
 # decoder
 @pytest.mark.parametrize("name", WEIGHT3)
 def test_noise_free_frames_decode_in_one_iteration(name):
-    this = codes.load(name)
-    words = galois_ref.random_codewords(this, 4, np.random.default_rng(22))
-    for offset in (0, 3, 12):
-        decisions, iterations, weight = decoder.decode(this, noise_free(this, words), 10, offset)
-        assert np.all(iterations == 1) and np.all(weight == 0)
-        assert np.array_equal(decisions, words)
+    check_one_iteration(codes.load(name), 4, 22, (0, 3, 12))
 
 
 def test_three_term_message_by_hand():
@@ -304,52 +284,6 @@ def test_release_1_0_codes_see_no_second_message():
             assert np.all(layer["uniform2"])
 
 
-def decode_by_edges(this, llr, iter_limit, offset):
-    """One frame edge by edge from the expanded H, with every other edge of a VN read by its check."""
-    h = this.H()
-    z = this.z
-    icost = ems.intrinsic(llr)
-    shortened = this.shortened_mask()
-    checks_of_vn = {v: np.flatnonzero(h[:, v]).tolist() for v in range(this.n)}
-    stored = {}
-    blank = (np.arange(16), np.zeros(16, dtype=int), 16)
-
-    def message(check, v):
-        found = stored.get((check, v))
-        return (blank, True) if found is None else (found, False)
-
-    for iteration in range(1, iter_limit + 1):
-        for layer in range(this.mb):
-            checks = range(layer * z, (layer + 1) * z)
-            edges = [(check, v) for check in checks for v in np.flatnonzero(h[check])]
-            syms, costs = [], []
-            for check, v in edges:
-                others = [message(c, v) for c in checks_of_vn[v] if c != check]
-                (first, first_uniform) = others[0]
-                second = None
-                if len(others) == 2:
-                    second = (*others[1][0], others[1][1])
-                sym, cost, _ = ems.vn_message(
-                    icost[v], *first, first_uniform, shortened[v], offset, second=second
-                )
-                syms.append(gf.mul(sym, h[check, v]))
-                costs.append(cost)
-            dc = len(edges) // z
-            out = ems.check_node(np.array(syms).reshape(z, dc, 16), np.array(costs).reshape(z, dc, 16), offset)
-            for index, (check, v) in enumerate(edges):
-                k = index % dc
-                row = index // dc
-                stored[(check, v)] = (gf.div(out[0][row, k], h[check, v]), out[1][row, k], out[2][row, k])
-        decisions = np.zeros(this.n, dtype=int)
-        for v in range(this.n):
-            parts = [stored[(c, v)] for c in checks_of_vn[v]]
-            third = (*parts[2], False) if len(parts) == 3 else None
-            decisions[v] = ems.decision(icost[v], *parts[0], False, *parts[1], False, shortened[v], offset, third)
-        weight = int(np.count_nonzero(this.syndrome(decisions)))
-        if weight == 0 or iteration == iter_limit:
-            return decisions, iteration, weight
-
-
 @pytest.mark.parametrize(
     "name, ebn0, frames",
     [
@@ -362,12 +296,7 @@ def decode_by_edges(this, llr, iter_limit, offset):
 def test_batch_matches_edge_by_edge_schedule(name, ebn0, frames):
     this = codes.load(name)
     _, soft = noisy_frames(this, frames, ebn0, 32)
-    decisions, iterations, weight = decoder.decode(this, soft, 3, 2)
-    for frame in range(frames):
-        expected = decode_by_edges(this, soft[frame], 3, 2)
-        assert np.array_equal(decisions[frame], expected[0])
-        assert iterations[frame] == expected[1]
-        assert weight[frame] == expected[2]
+    check_against_edges(this, soft, 3, 2)
 
 
 @pytest.mark.parametrize("name", ["w3_n192_r12", "w3_mixed_rw12"])
@@ -375,16 +304,7 @@ def test_syndrome_weight_and_early_stop(name):
     this = codes.load(name)
     ebn0 = {"w3_n192_r12": 2.2, "w3_mixed_rw12": 3.2}[name]
     _, soft = noisy_frames(this, 16, ebn0, 42)
-    limit = 8
-    decisions, iterations, weight = decoder.decode(this, soft, limit, 2)
-    assert np.array_equal(weight, galois_ref.syndrome_weight(this, decisions))
-    assert np.all((weight == 0) | (iterations == limit))
-    assert np.all(decisions[:, this.shortened_mask()] == 0)
-    assert len(set(iterations.tolist())) > 1
-    for frame in range(0, 16, 5):
-        alone = decoder.decode(this, soft[frame : frame + 1], limit, 2)
-        assert np.array_equal(alone[0][0], decisions[frame])
-        assert alone[1][0] == iterations[frame] and alone[2][0] == weight[frame]
+    check_early_stop(this, soft, 8, 2, 5)
 
 
 # release 1.0 results, recorded from the model before column weight 3 was added
@@ -422,39 +342,14 @@ def test_release_1_0_results_unchanged(name):
 # float reference
 @pytest.mark.parametrize("name", ["w3_n192_r12", "w3_mixed_rw12"])
 def test_float_reference_noise_free(name):
-    this = codes.load(name)
-    words = galois_ref.random_codewords(this, 3, np.random.default_rng(84))
-    llr = np.where(channel.symbol_bits(words) == 1, -8.0, 8.0)
-    llr[:, this.punctured_mask() | this.shortened_mask()] = 0.0
-    decisions, iterations, weight = fft_spa.decode(this, llr, 10)
-    assert np.array_equal(decisions, words)
-    assert np.all(iterations == 1) and np.all(weight == 0)
+    check_float_noise_free(codes.load(name), 3, 84)
 
 
 def test_float_reference_converges_on_weight3():
-    this = codes.load("w3_n192_r12")
-    rng = np.random.default_rng(85)
-    words = galois_ref.random_codewords(this, 40, rng)
-    llr = channel.transmit(words, 2.2, channel.rate(this), rng)
-    decisions, iterations, weight = fft_spa.decode(this, llr, 20)
-    assert np.array_equal(weight, galois_ref.syndrome_weight(this, decisions))
-    assert np.count_nonzero(np.any(decisions != words, axis=1)) <= 2
-    assert iterations.max() > 1
+    check_float_convergence(codes.load("w3_n192_r12"), 40, 2.2, 85, 2)
 
 
 # registers
-def program(regs, index, code, count=None):
-    regs.write(job.CODE_SEL, index)
-    dim, rm, k0_01, k0_23, entries = job.code_register_values(code)
-    for address, value in ((job.CODE_DIM, dim), (job.CODE_RM, rm), (job.CODE_K0_01, k0_01), (job.CODE_K0_23, k0_23)):
-        regs.write(address, value)
-    regs.write(job.CODE_COUNT, code.count if count is None else count)
-    for entry, value in enumerate(entries):
-        regs.write(job.entry_address(entry), value)
-    regs.write(job.CODE_CTRL, job.CODE_COMMIT)
-    return regs.read(job.CODE_STATUS)
-
-
 def test_id_and_entry_addresses():
     regs = job.Registers()
     assert regs.read(job.ID) == 0x4B4C0102 == hist.ID_VALUE
@@ -504,11 +399,6 @@ def test_weight3_code_with_count_left_at_zero():
     assert program(regs, 0, codes.load("w3_n192_r12"), count=73) == codes.DIMENSIONS << 4
 
 
-def noise_free_llrs(code, word, magnitude=20):
-    sent = ratematch.unpack_bits(ratematch.tx(code, 0, code.buf_len, word), code.buf_len)
-    return bytes(((-magnitude if bit else magnitude) & 0x3F) for bit in sent)
-
-
 @pytest.mark.parametrize("name", ["w3_n192_r12", "w3_mixed_rw12"])
 def test_weight3_jobs_through_the_job_model(name):
     code = codes.load(name)
@@ -516,7 +406,7 @@ def test_weight3_jobs_through_the_job_model(name):
     model.load_code(2, code)
     word = galois_ref.random_codewords(code, 1, np.random.default_rng(5))[0]
 
-    model.memory.write(0x1000, noise_free_llrs(code, word))
+    model.memory.write(0x1000, noise_free_llrs(code, 0, code.buf_len, word))
     result = model.run(job.Submission(0, 0, job.Descriptor(tag=9, code=2, e_bits=code.buf_len, in_addr=0x1000,
                                                            out_addr=0x9000)))
     assert result.record.status == job.OK and result.record.iterations == 1 and result.record.weight == 0
