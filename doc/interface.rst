@@ -183,8 +183,8 @@ The code table has 16 entries. Software selects one with CODE_SEL, writes its
 dimensions, rate-matching parameters, its number of base entries and the base
 entries themselves ordered by row and then column, and writes
 CODE_CTRL.COMMIT. CODE_DIM, CODE_RM, CODE_K0_*, CODE_COUNT and CODE_ENTRY read
-and write the selected code. While the selected code is valid these writes are
-ignored.
+and write the selected code. They keep their values until they are written
+again, through INVALIDATE and through commits, and only reset sets them to 0.
 
 Every information column has 2 or 3 entries, each in its own block row, and a
 code can mix the two weights. Every parity column has exactly its two entries
@@ -192,8 +192,9 @@ of the block dual-diagonal pattern. A code therefore has ``2 * nb`` to
 ``3 * nb - mb`` base entries, and the table holds up to 72 per code.
 CODE_COUNT gives the number, and the commit reads entries 0 to CODE_COUNT - 1.
 A CODE_COUNT of 0 stands for ``2 * nb``, so software written for codes of
-column weight 2 does not need to write it. Entries 0 to 47 are at 0x100 and
-entries 48 to 71 at 0x300, because the ring registers sit in between.
+column weight 2 (release 1.0) works unchanged on an entry whose CODE_COUNT is
+0, as it is after reset. Entries 0 to 47 are at 0x100 and entries 48 to 71 at
+0x300, because the ring registers sit in between.
 
 For example, a code with Z = 32, nb = 6 and mb = 3 whose three information
 columns all have weight 3 has 9 + 6 = 15 entries. Software writes 15 to
@@ -201,12 +202,22 @@ CODE_COUNT and the entries to CODE_ENTRY[0] to CODE_ENTRY[14]. A weight-3 column
 changes nothing else for software. Descriptors, buffers, rate matching and
 completion records work as for any other code.
 
+CODE_COUNT keeps its value through INVALIDATE like the other code registers.
+Software that reuses an entry that may have held a code with a nonzero
+CODE_COUNT must therefore write CODE_COUNT, with 0 for a code of ``2 * nb``
+entries. Otherwise the commit uses the old count and reads the old code's
+entries past the new ones. A code with nb = 24, mb = 4 and 48 entries, written
+without CODE_COUNT over one with CODE_COUNT = 66 and mb = 6, is checked with
+66 entries, and the commit refuses it with ORDER because entries 48 to 65 are
+left over in rows 4 and 5.
+
 The commit runs a sequential check of the code and sets CODE_STATUS.BUSY
 while it runs (at most a few hundred cycles). It then either marks the code
 valid with REASON 0 or leaves it invalid with the lowest-numbered failing
-reason below. The commit also computes the encoder's row weights and closing
-value and, for every entry, which message half it uses and the block rows of
-the other entries in its column (design document, section "Codes").
+reason of 1 to 9 below. The commit also computes the encoder's row weights and
+closing value (design document, section "Codes") and, for every entry, which
+message half it uses and the block rows of the other entries in its column
+(design document, section "Lanes and memories").
 
 ======  =============  =========================================================
 Reason  Name           Refused when
@@ -226,16 +237,39 @@ Reason  Name           Refused when
                        shift is not 0
 8       SINGULAR       the closing value D is 0
 9       RATE_MATCH     P + S >= K, or some k0[r] >= L
-10      BUSY           COMMIT was written while the code is valid or a commit
-                       is running
+10      BUSY           COMMIT was written while the code is valid or BUSY, or
+                       while the commit of another code runs
 ======  =============  =========================================================
 
 Note that a parity column of weight 1 or 3 is refused with PARITY, not
 COLUMN_WEIGHT, and an empty information column with COLUMN_WEIGHT.
 
-A valid code cannot be rewritten. CODE_CTRL.INVALIDATE clears CODE_VALID at
-once, so descriptors read after the write complete with BAD_CODE. The entry
-stays BUSY and read-only until no job in the block uses it.
+The selected code is locked while it is valid or CODE_STATUS.BUSY is set. BUSY
+is set while the code's own commit runs and, after INVALIDATE, while a job in
+the block still uses the code. A locked code ignores writes to its registers
+and refuses a COMMIT.
+
+==================================  =====  ====  ===============  ====================
+Selected code                       VALID  BUSY  Register writes  COMMIT
+==================================  =====  ====  ===============  ====================
+Invalid, no commit or job on it     0      0     applied          checked, unless the
+                                                                  commit of another
+                                                                  code runs
+Its commit runs                     0      1     ignored          refused
+Valid                               1      0     ignored          refused
+Invalidated, still used by a job    0      1     ignored          refused
+==================================  =====  ====  ===============  ====================
+
+A refused COMMIT checks nothing. It sets REASON to 10 and leaves CODE_VALID
+and every other field of the code as they were, so a valid code stays valid
+and REASON 10 takes precedence over reasons 1 to 9. The block checks one code
+at a time, so a COMMIT of any code is refused in the same way while the commit
+of another code runs.
+
+CODE_CTRL.INVALIDATE clears CODE_VALID at once, so descriptors read after the
+write complete with BAD_CODE. Jobs that read their descriptors before it finish
+on the old code, and the entry stays BUSY until the last of them has left the
+block. The code can be rewritten once BUSY has cleared.
 
 Histograms
 ~~~~~~~~~~
@@ -477,7 +511,8 @@ W1C clear and hardware set of one bit in one cycle    The bit stays set
 SLOT_INVALIDATE while a job holds the slot            Applied when the job releases the slot
 INVALIDATE of a code that jobs use                    New descriptors get BAD_CODE at once, running jobs
                                                       finish, BUSY until the last one completes
-COMMIT while valid or while a commit runs             Refused with REASON 10, the code is unchanged
+COMMIT while the code is valid or BUSY, or while      Refused with REASON 10, CODE_VALID and the code's
+the commit of another code runs                       registers unchanged
 Completion ring full or disabled                      Completions wait, nothing is dropped. A record
                                                       started in the cycle of the write that clears
                                                       CPL_CTRL.ENABLE is still written, and no record
