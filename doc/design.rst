@@ -559,8 +559,7 @@ can come up to the lead minus one cycle before the old row's last output beat,
 while the new row's first write to the store comes a full lead later. Three
 stores therefore cover rows 16 dc cycles apart at every weight, including
 weight-3 rows at a lead of 33 cycles. The read and write times of each weight
-are tabulated in the proofs' documentation (formal/README.rst, Row store
-lifetime).
+are tabulated in the document "Formal proofs", section "Row store lifetime".
 
 The scheduler reserves the CNP for a pass one fixed lead time before the
 pass's first input beat. The reservation table (kl_cnp_rsv) accepts the
@@ -594,10 +593,14 @@ layer 0 shares with the last layers sit at the end of its row, as in
 w3_mixed_rw12.
 
 When the last decision write of a slot's iteration has landed, its syndrome
-pass reads the decisions, one entry per cycle for E/16 cycles, up to 66 for the
-largest legal code (w3_c1, with 66 entries at Z = 16). The slot meanwhile starts
-its next iteration. A pass of the next iteration issues only when its first
-decision write will land after the syndrome pass has read every decision,
+pass reads the decisions. It walks the layers as the passes do, Z/16 times over
+each layer's entries, and reads the 16 decisions of one base entry a cycle. It
+therefore takes Z/16 cycles per base entry, or one cycle for every 16 edges of
+the code. That is 30 cycles for w3_n192_r12 (15 entries at Z = 32) and 66
+cycles for w3_c1 (66 entries at Z = 16). With 1,056 edges, w3_c1 has the most
+that a legal code can have, so no syndrome pass is longer. The slot meanwhile
+starts its next iteration. A pass of the next iteration issues only when its
+first decision write will land after the syndrome pass has read every decision,
 which the scheduler works out from the pass's row weight and a fixed pipeline
 allowance of 10 cycles. The review of weight-3 codes found that with a
 scoreboard per column and half, the next iteration's first layer of w3_c1
@@ -611,13 +614,15 @@ last layer's final message write. Its first decision write then lands at least
 has never been seen to delay a pass. We keep it as a guard because the margin
 rests on the order of the parity columns in row 0.
 
-The throughput of a code follows from its E cycles of CNP input per iteration
-and frame. w3_n192_r12 has 15 entries of Z = 32 (E = 480), so six iterations
-take at least 2,880 cycles, and we measure 2,926 cycles per frame with two
-frames in flight. w3_c1 has E = 1,056 and a floor of 6,336 cycles, and we
-measure 7,790. At Z = 16 a layer is a single pass, so the waits between the
-three layers of a VN are no longer hidden behind the other slot's passes. No target is set for codes of column weight 3, and the
-3,600-cycle target stays on n192_r12, which keeps its 2,352 cycles.
+The throughput of a code follows from its number of edges, because every edge
+takes one cycle of CNP input per iteration and frame. w3_n192_r12 has 15
+entries at Z = 32, or 480 edges, so six iterations take at least 2,880 cycles,
+and we measure 2,926 cycles per frame with two frames in flight. w3_c1 has
+1,056 edges and a floor of 6,336 cycles, and we measure 7,790. At Z = 16 a
+layer is a single pass, so the waits between the three layers of a VN are no
+longer hidden behind the other slot's passes. No target is set for codes of
+column weight 3, and the 3,600-cycle target stays on n192_r12, which keeps its
+2,352 cycles.
 
 Job queue
 ---------
