@@ -29,6 +29,15 @@ BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_vnu"
 SOURCES = ["rtl/kl_vnu.f"]
 
 
+# lane flags and flat intrinsic costs, read-only because the slots of every test share them
+NO = np.zeros(LANES, dtype=bool)
+YES = np.ones(LANES, dtype=bool)
+FLAT0 = np.zeros((LANES, Q), dtype=np.int64)
+FLAT255 = np.full((LANES, Q), 255)
+for shared in (NO, YES, FLAT0, FLAT255):
+    shared.setflags(write=False)
+
+
 def seed():
     return int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
@@ -96,8 +105,8 @@ def stored_message(rng, offset, found=None):
     return sym, cost, found
 
 
-def messages(rng, offset, found=None):
-    parts = [stored_message(rng, offset, found) for _ in range(LANES)]
+def messages(rng, offset, found=None, draw=stored_message):
+    parts = [draw(rng, offset, found) for _ in range(LANES)]
     return (
         np.array([part[0] for part in parts]),
         np.array([part[1] for part in parts]),
@@ -141,10 +150,8 @@ def dec_slot(rng, icost=None, uniform=None, shorten=None, offset=None, found=Non
 
 def with_second(rng, slot, uniform2=None, found=None, high=False):
     """Adds the column's second other message to a slot, as for a column of weight 3."""
-    parts = [(high_message if high else stored_message)(rng, slot["offset"], found) for _ in range(LANES)]
-    slot["sym2"] = np.array([part[0] for part in parts])
-    slot["cost2"] = np.array([part[1] for part in parts])
-    slot["found2"] = np.array([part[2] for part in parts])
+    draw = high_message if high else stored_message
+    slot["sym2"], slot["cost2"], slot["found2"] = messages(rng, slot["offset"], found, draw)
     slot["uniform2"] = np.array([rng.random() < 0.2 for _ in range(LANES)]) if uniform2 is None else uniform2
     return slot
 
@@ -165,6 +172,15 @@ def weight3(slot):
     return "sym2" in slot
 
 
+def tie_lists(slot, costs, founds):
+    """Sets the named lists to 16 found entries, every one at cost 0."""
+    for name in costs:
+        slot[name] = np.zeros((LANES, N_M), dtype=np.int64)
+    for name in founds:
+        slot[name] = np.full(LANES, N_M)
+    return slot
+
+
 def priced(sym, cost, found, uniform, offset):
     """Cost of every symbol under a stored message, (16, 64)."""
     table = np.zeros((LANES, Q), dtype=np.int64)
@@ -178,12 +194,15 @@ def priced(sym, cost, found, uniform, offset):
     return table
 
 
+def other_costs(slot):
+    """R1 + R2 of both other messages, (16, 64)."""
+    first = priced(slot["sym"], slot["cost"], slot["found"], slot["uniform"], slot["offset"])
+    return first + priced(*second_message(slot), slot["offset"])
+
+
 def three_term_message(slot):
     """c(a) = min(255, I(a) + R1(a) + R2(a)), the 16 best by (cost, symbol), normalized."""
-    total = np.asarray(slot["icost"], dtype=np.int64)
-    total = total + priced(slot["sym"], slot["cost"], slot["found"], slot["uniform"], slot["offset"])
-    total = total + priced(slot["sym2"], slot["cost2"], slot["found2"], slot["uniform2"], slot["offset"])
-    total = np.minimum(total, COST_MAX)
+    total = np.minimum(np.asarray(slot["icost"], dtype=np.int64) + other_costs(slot), COST_MAX)
     sym = np.zeros((LANES, N_M), dtype=np.int64)
     cost = np.zeros((LANES, N_M), dtype=np.int64)
     for lane in range(LANES):
@@ -202,8 +221,7 @@ def four_term_decision(slot):
     never = np.zeros(LANES, dtype=bool)
     total = np.asarray(slot["icost"], dtype=np.int64)
     total = total + priced(slot["new_sym"], slot["new_cost"], slot["new_found"], never, slot["offset"])
-    total = total + priced(slot["sym"], slot["cost"], slot["found"], slot["uniform"], slot["offset"])
-    total = total + priced(slot["sym2"], slot["cost2"], slot["found2"], slot["uniform2"], slot["offset"])
+    total = total + other_costs(slot)
     return [0 if slot["shorten"][lane] else int(np.argmin(total[lane])) for lane in range(LANES)]
 
 
@@ -452,9 +470,8 @@ async def back_to_back(dut):
 async def short_found_counts(dut):
     rng = random.Random(seed() + 2)
     await start(dut)
-    no = np.zeros(LANES, dtype=bool)
-    msg = [msg_slot(rng, uniform=no, shorten=no, found=found) for found in (1, 1, 2, 3, 4, 5, 8, 15) for _ in range(4)]
-    dec = [dec_slot(rng, shorten=no, found=found) for found in (1, 1, 2, 3, 4, 5, 8, 15) for _ in range(4)]
+    msg = [msg_slot(rng, uniform=NO, shorten=NO, found=found) for found in (1, 1, 2, 3, 4, 5, 8, 15) for _ in range(4)]
+    dec = [dec_slot(rng, shorten=NO, found=found) for found in (1, 1, 2, 3, 4, 5, 8, 15) for _ in range(4)]
     await run_slots(dut, rng, msg, dec)
 
 
@@ -464,20 +481,18 @@ async def uniform_first_iteration(dut):
     the intrinsic costs must not show up as missing costs."""
     rng = random.Random(seed() + 3)
     await start(dut)
-    yes = np.ones(LANES, dtype=bool)
-    no = np.zeros(LANES, dtype=bool)
     msg = []
     for offset in (200, 255, 120, 64):
         for _ in range(4):
-            slot = msg_slot(rng, icost=intrinsic_costs(rng, "weak"), uniform=yes, shorten=no, offset=offset)
+            slot = msg_slot(rng, icost=intrinsic_costs(rng, "weak"), uniform=YES, shorten=NO, offset=offset)
             msg.append(slot)
             # the case tells the two apart: a list of 16 symbols at cost 0 would price every other symbol at the offset
             as_list = ems.vn_message(
                 slot["icost"], np.tile(np.arange(N_M), (LANES, 1)), np.zeros((LANES, N_M), dtype=np.int64),
-                np.full(LANES, N_M), no, no, offset,
+                np.full(LANES, N_M), NO, NO, offset,
             )
             assert not np.array_equal(as_list[0], expected_message(slot)[0])
-    dec = [dec_slot(rng, icost=intrinsic_costs(rng, "weak"), uniform=yes, shorten=no, offset=200) for _ in range(16)]
+    dec = [dec_slot(rng, icost=intrinsic_costs(rng, "weak"), uniform=YES, shorten=NO, offset=200) for _ in range(16)]
     await run_slots(dut, rng, msg, dec)
 
 
@@ -485,10 +500,9 @@ async def uniform_first_iteration(dut):
 async def shortened(dut):
     rng = random.Random(seed() + 4)
     await start(dut)
-    yes = np.ones(LANES, dtype=bool)
-    msg = [msg_slot(rng, shorten=yes) for _ in range(4)]
+    msg = [msg_slot(rng, shorten=YES) for _ in range(4)]
     msg += [msg_slot(rng, shorten=np.array([lane % 2 == 1 for lane in range(LANES)])) for _ in range(4)]
-    dec = [dec_slot(rng, shorten=yes) for _ in range(4)]
+    dec = [dec_slot(rng, shorten=YES) for _ in range(4)]
     dec += [dec_slot(rng, shorten=np.array([lane % 3 == 0 for lane in range(LANES)])) for _ in range(4)]
     await run_slots(dut, rng, msg, dec)
 
@@ -497,27 +511,21 @@ async def shortened(dut):
 async def ties(dut):
     rng = random.Random(seed() + 5)
     await start(dut)
-    yes = np.ones(LANES, dtype=bool)
-    no = np.zeros(LANES, dtype=bool)
-    flat0 = np.zeros((LANES, Q), dtype=np.int64)
-    flat255 = np.full((LANES, Q), 255)
     msg = [
-        msg_slot(rng, icost=flat0, uniform=yes, shorten=no),
-        msg_slot(rng, icost=flat255, uniform=no, shorten=no, offset=255),
-        msg_slot(rng, icost=flat255, uniform=yes, shorten=no),
-        msg_slot(rng, icost=np.array([[rng.choice((3, 4)) for _ in range(Q)] for _ in range(LANES)]), shorten=no),
+        msg_slot(rng, icost=FLAT0, uniform=YES, shorten=NO),
+        msg_slot(rng, icost=FLAT255, uniform=NO, shorten=NO, offset=255),
+        msg_slot(rng, icost=FLAT255, uniform=YES, shorten=NO),
+        msg_slot(rng, icost=np.array([[rng.choice((3, 4)) for _ in range(Q)] for _ in range(LANES)]), shorten=NO),
     ]
     dec = [
-        dec_slot(rng, icost=flat0, uniform=yes, shorten=no),
-        dec_slot(rng, icost=flat255, uniform=no, shorten=no, offset=255),
-        dec_slot(rng, icost=np.array([[rng.choice((3, 4)) for _ in range(Q)] for _ in range(LANES)]), shorten=no),
+        dec_slot(rng, icost=FLAT0, uniform=YES, shorten=NO),
+        dec_slot(rng, icost=FLAT255, uniform=NO, shorten=NO, offset=255),
+        dec_slot(rng, icost=np.array([[rng.choice((3, 4)) for _ in range(Q)] for _ in range(LANES)]), shorten=NO),
     ]
     # new messages whose whole list sits at cost 0 tie 16 symbols
     for offset in (0, 9):
-        slot = dec_slot(rng, icost=flat0, uniform=yes, shorten=no, offset=offset)
-        slot["new_cost"] = np.zeros((LANES, N_M), dtype=np.int64)
-        slot["new_found"] = np.full(LANES, N_M)
-        dec.append(slot)
+        slot = dec_slot(rng, icost=FLAT0, uniform=YES, shorten=NO, offset=offset)
+        dec.append(tie_lists(slot, ["new_cost"], ["new_found"]))
     await run_slots(dut, rng, msg, dec)
 
 
@@ -557,14 +565,13 @@ async def uniform_combinations(dut):
     lanes of every slot, with offsets that make a wrongly priced uniform message visible."""
     rng = random.Random(seed() + 12)
     await start(dut)
-    no = np.zeros(LANES, dtype=bool)
     msg = []
     dec = []
     for offset in (0, 40, 200, 255) * 4:
         uniform, uniform2 = every_pair_of_flags(rng)
-        msg.append(with_second(rng, msg_slot(rng, intrinsic_costs(rng, "weak"), uniform, no, offset), uniform2))
+        msg.append(with_second(rng, msg_slot(rng, intrinsic_costs(rng, "weak"), uniform, NO, offset), uniform2))
         uniform, uniform2 = every_pair_of_flags(rng)
-        dec.append(with_second(rng, dec_slot(rng, intrinsic_costs(rng, "weak"), uniform, no, offset), uniform2))
+        dec.append(with_second(rng, dec_slot(rng, intrinsic_costs(rng, "weak"), uniform, NO, offset), uniform2))
     await run_slots(dut, rng, msg, dec)
 
 
@@ -573,13 +580,12 @@ async def missing_symbols_weight3(dut):
     """Short lists in both other messages, so most symbols take a missing cost from each."""
     rng = random.Random(seed() + 13)
     await start(dut)
-    no = np.zeros(LANES, dtype=bool)
     msg = []
     dec = []
     for found, found2 in ((1, 1), (1, 16), (16, 1), (2, 3), (5, 8), (15, 4), (3, None), (None, 2)):
         for offset in (0, 17, 255):
-            msg.append(with_second(rng, msg_slot(rng, uniform=no, shorten=no, offset=offset, found=found), no, found2))
-            dec.append(with_second(rng, dec_slot(rng, uniform=no, shorten=no, offset=offset, found=found), no, found2))
+            msg.append(with_second(rng, msg_slot(rng, uniform=NO, shorten=NO, offset=offset, found=found), NO, found2))
+            dec.append(with_second(rng, dec_slot(rng, uniform=NO, shorten=NO, offset=offset, found=found), NO, found2))
     await run_slots(dut, rng, msg, dec)
 
 
@@ -589,33 +595,28 @@ async def saturation_weight3(dut):
     saturates, and four-term decision sums up to 1020, which must not wrap."""
     rng = random.Random(seed() + 14)
     await start(dut)
-    no = np.zeros(LANES, dtype=bool)
-    flat255 = np.full((LANES, Q), 255)
     msg = []
     dec = []
     for _ in range(6):
         icost = np.array([[rng.randrange(60, 256) for _ in range(Q)] for _ in range(LANES)])
         offset = rng.choice((80, 150, 255))
-        slot = msg_slot(rng, icost=icost, uniform=no, shorten=no, offset=offset)
-        msg.append(with_second(rng, slot, no, high=True))
-        slot = dec_slot(rng, icost=icost, uniform=no, shorten=no, offset=offset)
-        dec.append(with_second(rng, slot, no, high=True))
+        slot = msg_slot(rng, icost=icost, uniform=NO, shorten=NO, offset=offset)
+        msg.append(with_second(rng, slot, NO, high=True))
+        slot = dec_slot(rng, icost=icost, uniform=NO, shorten=NO, offset=offset)
+        dec.append(with_second(rng, slot, NO, high=True))
     for offset in (255, 200):
-        msg.append(with_second(rng, msg_slot(rng, icost=flat255, uniform=no, shorten=no, offset=offset), no, high=True))
-        dec.append(with_second(rng, dec_slot(rng, icost=flat255, uniform=no, shorten=no, offset=offset), no, high=True))
+        msg.append(with_second(rng, msg_slot(rng, icost=FLAT255, uniform=NO, shorten=NO, offset=offset), NO, high=True))
+        dec.append(with_second(rng, dec_slot(rng, icost=FLAT255, uniform=NO, shorten=NO, offset=offset), NO, high=True))
     # 85 + 85 + 85 sits exactly on 255 and 86 + 85 + 85 one above
     for third in (85, 86):
         icost = np.array([[rng.choice((third, 255)) for _ in range(Q)] for _ in range(LANES)])
-        slot = msg_slot(rng, icost=icost, uniform=no, shorten=no, offset=85, found=1)
-        msg.append(with_second(rng, slot, no, found=1))
+        slot = msg_slot(rng, icost=icost, uniform=NO, shorten=NO, offset=85, found=1)
+        msg.append(with_second(rng, slot, NO, found=1))
     # the new message's own high list, so that every term of the decision is large
     for _ in range(4):
-        slot = dec_slot(rng, icost=flat255, uniform=no, shorten=no, offset=255)
-        parts = [high_message(rng, 255) for _ in range(LANES)]
-        slot["new_sym"] = np.array([part[0] for part in parts])
-        slot["new_cost"] = np.array([part[1] for part in parts])
-        slot["new_found"] = np.array([part[2] for part in parts])
-        dec.append(with_second(rng, slot, no, high=True))
+        slot = dec_slot(rng, icost=FLAT255, uniform=NO, shorten=NO, offset=255)
+        slot["new_sym"], slot["new_cost"], slot["new_found"] = messages(rng, 255, draw=high_message)
+        dec.append(with_second(rng, slot, NO, high=True))
     await run_slots(dut, rng, msg, dec)
 
 
@@ -624,29 +625,18 @@ async def ties_weight3(dut):
     """Equal sums over many symbols: the lower symbol must win in both paths."""
     rng = random.Random(seed() + 15)
     await start(dut)
-    no = np.zeros(LANES, dtype=bool)
-    yes = np.ones(LANES, dtype=bool)
-    flat0 = np.zeros((LANES, Q), dtype=np.int64)
     msg = []
     dec = []
     for offset in (0, 1, 9):
         # every list at cost 0 with no offset ties every symbol the lists share
-        slot = with_second(rng, msg_slot(rng, icost=flat0, uniform=no, shorten=no, offset=offset), no)
-        slot["cost"] = np.zeros((LANES, N_M), dtype=np.int64)
-        slot["cost2"] = np.zeros((LANES, N_M), dtype=np.int64)
-        slot["found"] = np.full(LANES, N_M)
-        slot["found2"] = np.full(LANES, N_M)
-        msg.append(slot)
-        slot = with_second(rng, dec_slot(rng, icost=flat0, uniform=no, shorten=no, offset=offset), no)
-        for name in ("cost", "cost2", "new_cost"):
-            slot[name] = np.zeros((LANES, N_M), dtype=np.int64)
-        for name in ("found", "found2", "new_found"):
-            slot[name] = np.full(LANES, N_M)
-        dec.append(slot)
+        slot = with_second(rng, msg_slot(rng, icost=FLAT0, uniform=NO, shorten=NO, offset=offset), NO)
+        msg.append(tie_lists(slot, ["cost", "cost2"], ["found", "found2"]))
+        slot = with_second(rng, dec_slot(rng, icost=FLAT0, uniform=NO, shorten=NO, offset=offset), NO)
+        dec.append(tie_lists(slot, ["cost", "cost2", "new_cost"], ["found", "found2", "new_found"]))
     small = np.array([[rng.choice((3, 4)) for _ in range(Q)] for _ in range(LANES)])
-    msg.append(with_second(rng, msg_slot(rng, icost=small, uniform=no, shorten=no, offset=1), no, found=16))
-    dec.append(with_second(rng, dec_slot(rng, icost=small, uniform=yes, shorten=no, offset=1), yes))
-    dec.append(with_second(rng, dec_slot(rng, icost=small, uniform=no, shorten=no, offset=1), no, found=16))
+    msg.append(with_second(rng, msg_slot(rng, icost=small, uniform=NO, shorten=NO, offset=1), NO, found=16))
+    dec.append(with_second(rng, dec_slot(rng, icost=small, uniform=YES, shorten=NO, offset=1), YES))
+    dec.append(with_second(rng, dec_slot(rng, icost=small, uniform=NO, shorten=NO, offset=1), NO, found=16))
     await run_slots(dut, rng, msg, dec)
 
 
@@ -654,11 +644,10 @@ async def ties_weight3(dut):
 async def shortened_weight3(dut):
     rng = random.Random(seed() + 16)
     await start(dut)
-    yes = np.ones(LANES, dtype=bool)
     alternate = np.array([lane % 2 == 1 for lane in range(LANES)])
-    msg = [with_second(rng, msg_slot(rng, shorten=yes)) for _ in range(4)]
+    msg = [with_second(rng, msg_slot(rng, shorten=YES)) for _ in range(4)]
     msg += [with_second(rng, msg_slot(rng, shorten=alternate)) for _ in range(4)]
-    dec = [with_second(rng, dec_slot(rng, shorten=yes)) for _ in range(4)]
+    dec = [with_second(rng, dec_slot(rng, shorten=YES)) for _ in range(4)]
     dec += [with_second(rng, dec_slot(rng, shorten=~alternate)) for _ in range(4)]
     await run_slots(dut, rng, msg, dec)
 
