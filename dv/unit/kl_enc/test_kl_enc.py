@@ -92,25 +92,30 @@ def entry_link(code, row, col):
 # codes
 
 
+def draw_entries(rng, z, mb, weights):
+    """Entries of information columns of the given weights, then the dual-diagonal parity columns."""
+    # each information column goes to the block rows with the fewest entries so far
+    degree = [0] * mb
+    rows = []
+    for weight in weights:
+        picked = sorted(sorted(range(mb), key=lambda row: (degree[row], rng.random()))[:weight])
+        for row in picked:
+            degree[row] += 1
+        rows.append(picked)
+    rows += [sorted((j, (j + 1) % mb)) for j in range(mb)]
+    entries = []
+    for col, picked in enumerate(rows):
+        for row in picked:
+            shift = rng.randrange(z) if col < len(weights) else 0
+            entries.append((row, col, shift, rng.randrange(1, 64)))
+    return entries
+
+
 def random_code(rng, z, nb, mb, shorten=0, punct=0):
     """A legal code drawn from the rules of the design document."""
     info = nb - mb
     for _ in range(1000):
-        # each information column goes to the two block rows with the fewest so far
-        degree = [0] * mb
-        rows = []
-        for _ in range(info):
-            pair = tuple(sorted(sorted(range(mb), key=lambda row: (degree[row], rng.random()))[:2]))
-            for row in pair:
-                degree[row] += 1
-            rows.append(pair)
-        rows += [tuple(sorted((j, (j + 1) % mb))) for j in range(mb)]
-        entries = []
-        for col, pair in enumerate(rows):
-            for row in pair:
-                shift = rng.randrange(z) if col < info else 0
-                entries.append((row, col, shift, rng.randrange(1, 64)))
-        entries.sort()
+        entries = sorted(draw_entries(rng, z, mb, [2] * info))
         code = klcode.Code(z, nb, mb, entries, punct=punct, shorten=shorten, name=f"random_z{z}_nb{nb}_mb{mb}")
         if code.check() == klcode.ACCEPTED:
             return code
@@ -179,20 +184,7 @@ def mixed_code(rng, z, nb, mb, threes, shorten=0, punct=0):
     info = nb - mb
     for _ in range(1000):
         heavy = set(rng.sample(range(info), threes))
-        degree = [0] * mb
-        rows = []
-        for col in range(info):
-            weight = 3 if col in heavy else 2
-            picked = sorted(sorted(range(mb), key=lambda row: (degree[row], rng.random()))[:weight])
-            for row in picked:
-                degree[row] += 1
-            rows.append(picked)
-        rows += [sorted((j, (j + 1) % mb)) for j in range(mb)]
-        entries = []
-        for col, picked in enumerate(rows):
-            for row in picked:
-                shift = rng.randrange(z) if col < info else 0
-                entries.append((row, col, shift, rng.randrange(1, 64)))
+        entries = draw_entries(rng, z, mb, [3 if col in heavy else 2 for col in range(info)])
         row_weight = np.bincount([row for row, _, _, _ in entries], minlength=mb)
         if row_weight.min() < 3 or row_weight.max() > 12:
             continue
@@ -241,6 +233,10 @@ def random_codes(rng):
 
 
 # memory side
+
+
+def fetch_beats(code):
+    return -(-((code.info_symbols * 6 + 7) // 8) // DATA_BYTES)
 
 
 def pack_info(info, rng):
@@ -452,22 +448,23 @@ async def run_jobs(dut, codes, jobs, rng, stall, budget, entry_latency=(1, 4)):
     return bench
 
 
+async def shuffled_jobs(dut, codes, repeats, rng, entry_latency=(1, 4)):
+    """Each code a given number of times, in random order with random stalls."""
+    jobs = [(slot, None) for slot in range(len(codes)) for _ in range(repeats)]
+    rng.shuffle(jobs)
+    await run_jobs(dut, codes, jobs, rng, stall=0.3, budget=38000, entry_latency=entry_latency)
+
+
 @cocotb.test(timeout_time=40000 * CLK_NS, timeout_unit="ns")
 async def case_codes_random_stalls(dut):
     rng = random.Random(seed())
-    codes = case_codes()
-    jobs = [(slot, None) for slot in range(len(codes)) for _ in range(4)]
-    rng.shuffle(jobs)
-    await run_jobs(dut, codes, jobs, rng, stall=0.3, budget=38000)
+    await shuffled_jobs(dut, case_codes(), 4, rng)
 
 
 @cocotb.test(timeout_time=40000 * CLK_NS, timeout_unit="ns")
 async def random_codes_random_stalls(dut):
     rng = random.Random(seed() + 1)
-    codes = random_codes(rng)
-    jobs = [(slot, None) for slot in range(len(codes)) for _ in range(3)]
-    rng.shuffle(jobs)
-    await run_jobs(dut, codes, jobs, rng, stall=0.3, budget=38000, entry_latency=(1, 8))
+    await shuffled_jobs(dut, random_codes(rng), 3, rng, entry_latency=(1, 8))
 
 
 @cocotb.test(timeout_time=20000 * CLK_NS, timeout_unit="ns")
@@ -477,7 +474,7 @@ async def read_errors(dut):
     codes = case_codes()
     jobs = []
     for slot, code in enumerate(codes):
-        beats = -(-((code.info_symbols * 6 + 7) // 8) // DATA_BYTES)
+        beats = fetch_beats(code)
         jobs += [(slot, None), (slot, beats // 2), (slot, 0), (slot, beats - 1), (slot, None)]
     await run_jobs(dut, codes, jobs, rng, stall=0.2, budget=18000)
 
@@ -502,10 +499,7 @@ async def full_rate_overlap(dut):
 async def mixed_codes_random_stalls(dut):
     """Information columns of weight 2 and 3, up to 66 entries, checked with galois."""
     rng = random.Random(seed() + 4)
-    codes = mixed_codes(rng)
-    jobs = [(slot, None) for slot in range(len(codes)) for _ in range(3)]
-    rng.shuffle(jobs)
-    await run_jobs(dut, codes, jobs, rng, stall=0.3, budget=38000, entry_latency=(1, 8))
+    await shuffled_jobs(dut, mixed_codes(rng), 3, rng, entry_latency=(1, 8))
 
 
 @cocotb.test(timeout_time=20000 * CLK_NS, timeout_unit="ns")
@@ -514,8 +508,7 @@ async def mixed_read_errors(dut):
     codes = mixed_codes(rng)
     jobs = []
     for slot, code in enumerate(codes):
-        beats = -(-((code.info_symbols * 6 + 7) // 8) // DATA_BYTES)
-        jobs += [(slot, beats // 2), (slot, None)]
+        jobs += [(slot, fetch_beats(code) // 2), (slot, None)]
     await run_jobs(dut, codes, jobs, rng, stall=0.2, budget=18000)
 
 
