@@ -294,6 +294,24 @@ class CodeTable:
         self.valid = [False] * CODES
         self.reason = [0] * CODES
         self.codes = [None] * CODES
+        self.jobs = [0] * CODES
+
+    def hold(self, index):
+        """A job in the block starts to use the code."""
+        self.jobs[index] += 1
+
+    def release(self, index):
+        """A job that used the code leaves the block."""
+        if not self.jobs[index]:
+            raise ValueError(f"code {index} released with no job on it")
+        self.jobs[index] -= 1
+
+    def busy(self, index):
+        # commits take no time here, so only an invalidated code that jobs still use is BUSY
+        return not self.valid[index] and self.jobs[index] > 0
+
+    def locked(self, index):
+        return self.valid[index] or self.busy(index)
 
     def build(self, index):
         dim, rm = self.dim[index], self.rm[index]
@@ -306,7 +324,7 @@ class CodeTable:
         return Code(z, nb, mb, entries, punct=_field(rm, 0, 9), shorten=_field(rm, 16, 9), k0=k0, count=count)
 
     def commit(self, index, name=None):
-        if self.valid[index]:
+        if self.locked(index):
             self.reason[index] = BUSY
             return BUSY
         code = self.build(index)
@@ -320,10 +338,11 @@ class CodeTable:
 
     def load(self, index, code):
         """Program and commit a code in one step, as a driver would."""
-        self.dim[index], self.rm[index], k0_01, k0_23, entries = code_register_values(code)
-        self.k0[index] = [k0_01, k0_23]
-        self.count[index] = code.count
-        self.entries[index][: len(entries)] = entries
+        if not self.locked(index):
+            self.dim[index], self.rm[index], k0_01, k0_23, entries = code_register_values(code)
+            self.k0[index] = [k0_01, k0_23]
+            self.count[index] = code.count
+            self.entries[index][: len(entries)] = entries
         return self.commit(index, code.name)
 
     def invalidate(self, index):
@@ -427,7 +446,8 @@ class Registers:
         if entry_index(address) is not None:
             return self.table.entries[select][entry_index(address)]
         if address == CODE_STATUS:
-            return int(self.table.valid[select]) | self.table.reason[select] << 4
+            table = self.table
+            return int(table.valid[select]) | int(table.busy(select)) << 1 | table.reason[select] << 4
         if address == CODE_VALID:
             return sum(1 << index for index in range(CODES) if self.table.valid[index])
         return self.values.get(address, 0)
@@ -444,11 +464,11 @@ class Registers:
                 self.values[CPL_HEAD] = 0
                 self.values[CPL_TAIL] = 0
         elif address in self.CODE_MASKS:
-            if not self.table.valid[select]:
+            if not self.table.locked(select):
                 values, index = self._code_field(address, select)
                 values[index] = self.merge(values[index], data, strobe, self.CODE_MASKS[address])
         elif entry_index(address) is not None:
-            if not self.table.valid[select]:
+            if not self.table.locked(select):
                 index = entry_index(address)
                 entries = self.table.entries[select]
                 entries[index] = self.merge(entries[index], data, strobe, self.ENTRY_MASK)
