@@ -120,6 +120,12 @@ def noise_llrs(code, frames, rng):
     return soft
 
 
+def clean_llrs(code, rng):
+    info = rng.integers(0, 64, size=code.info_symbols)
+    bits = channel.symbol_bits(encoder.encode(code, info))
+    return channel.plain_soft(code, np.where(bits == 0, 60, -60))
+
+
 class Job:
     def __init__(self, code_index, code, llr, iter_limit, offset):
         self.code_index = code_index
@@ -394,18 +400,102 @@ async def setup(dut, names):
     return env, codes
 
 
+def check_aborted(env, victims):
+    for victim in victims:
+        req = victim.result["req"]
+        assert req["status"] == ST_ABORTED and req["write"] == 0, f"aborted job answered {req}"
+        assert victim.result["data"] is None
+    assert sorted(env.free_ctx) == list(range(CONTEXTS)), f"contexts still held: {env.free_ctx}"
+
+
+# shared job lists and test bodies
+def sweep_jobs(codes, levels, gains, rng):
+    """One frame of every code at each noise level, its LLRs scaled by 1 + code index mod gains."""
+    jobs = []
+    for index, code in codes.items():
+        for ebn0 in levels:
+            llr = codeword_llrs(code, 1, ebn0, rng, gain=1 + index % gains)[0]
+            jobs.append(Job(index, code, llr, 8, rng.integers(0, 12)))
+    return jobs
+
+
+def noise_then_codeword(code, ebn0, iter_limit, rng):
+    return [
+        Job(0, code, noise_llrs(code, 1, rng)[0], 4, 6),
+        Job(0, code, codeword_llrs(code, 1, ebn0, rng)[0], iter_limit, 6),
+    ]
+
+
+async def clean_frames(dut, names, seed_offset, budget):
+    env, codes = await setup(dut, names)
+    nrng = np.random.default_rng(seed() + seed_offset)
+    jobs = [Job(index, code, clean_llrs(code, nrng), 10, 8) for index, code in codes.items()]
+    model_results(jobs)
+    assert all(job.expected["iters"] == 1 and job.expected["status"] == ST_OK for job in jobs)
+    await env.run_jobs(jobs, budget)
+    check_results(jobs, dut._log)
+
+
+async def lone_frames(dut, name, seed_offset, ebn0, iter_limit, budget):
+    env, codes = await setup(dut, [name])
+    jobs = noise_then_codeword(codes[0], ebn0, iter_limit, np.random.default_rng(seed() + seed_offset))
+    model_results(jobs)
+    for job in jobs:
+        await env.run_jobs([job], budget)
+    check_results(jobs, dut._log)
+
+
+async def two_codes_in_turn(dut, names, repeats, first_ebn0, step, seed_offset):
+    """Frames of the two codes in turn at rising Eb/N0, with both unload ports stalling."""
+    env, codes = await setup(dut, names)
+    nrng = np.random.default_rng(seed() + seed_offset)
+    jobs = []
+    for repeat in range(repeats):
+        for index in (0, 1):
+            llr = codeword_llrs(codes[index], 1, first_ebn0 + step * repeat, nrng)[0]
+            jobs.append(Job(index, codes[index], llr, 6, 20 + repeat))
+    model_results(jobs)
+    env.data_ready_rate = 0.7
+    env.req_ready_rate = 0.5
+    await env.run_jobs(jobs, 140_000)
+    check_results(jobs, dut._log)
+
+
+async def convergence_over(dut, name, levels, seed_offset):
+    """Two frames at each Eb/N0 with up to 20 iterations, which must stop at four or more different counts."""
+    env, codes = await setup(dut, [name])
+    nrng = np.random.default_rng(seed() + seed_offset)
+    code = codes[0]
+    jobs = []
+    for ebn0 in levels:
+        for frame in codeword_llrs(code, 2, ebn0, nrng):
+            jobs.append(Job(0, code, frame, 20, 4))
+    model_results(jobs)
+    await env.run_jobs(jobs, 180_000)
+    check_results(jobs, dut._log)
+    iters = sorted({job.expected["iters"] for job in jobs})
+    dut._log.info("iterations seen: %s", iters)
+    assert len(iters) >= 4, f"only iteration counts {iters} were exercised"
+
+
+async def abort_twice(env, victims, neighbour, after, delays):
+    """The first victim is aborted mid-decode beside the neighbour and the second while its
+    entries are still being read, each followed by its frame in after."""
+    jobs = [victims[0], neighbour, after[0], victims[1], after[1]]
+    model_results(jobs)
+    await env.run_jobs(jobs[:3], 60_000, abort_after=(victims[0], delays[0]))
+    await env.run_jobs(jobs[3:], 40_000, abort_after=(victims[1], delays[1]))
+    check_aborted(env, victims)
+    check_results(jobs, env.dut._log, aborted=victims)
+
+
 # tests
 @cocotb.test(timeout_time=300_000 * CLK_NS, timeout_unit="ns")
 async def noise_sweep(dut):
     """Frames of every code over a range of noise levels, bit for bit against the model."""
     names = ["n192_r12", "n384_r13", "n384_r56", "n288_r23"]
     env, codes = await setup(dut, names)
-    nrng = np.random.default_rng(seed())
-    jobs = []
-    for index, code in codes.items():
-        for ebn0 in (1.0, 2.5, 4.0, 6.0):
-            llr = codeword_llrs(code, 1, ebn0, nrng, gain=1 + index % 3)[0]
-            jobs.append(Job(index, code, llr, 8, nrng.integers(0, 12)))
+    jobs = sweep_jobs(codes, (1.0, 2.5, 4.0, 6.0), 3, np.random.default_rng(seed()))
     model_results(jobs)
     await env.run_jobs(jobs, 280_000)
     check_results(jobs, dut._log)
@@ -415,19 +505,7 @@ async def noise_sweep(dut):
 @cocotb.test(timeout_time=200_000 * CLK_NS, timeout_unit="ns")
 async def convergence_spread(dut):
     """Frames that converge at many different iterations, two in flight at a time."""
-    env, codes = await setup(dut, ["n192_r12"])
-    nrng = np.random.default_rng(seed() + 1)
-    code = codes[0]
-    jobs = []
-    for ebn0 in np.linspace(2.0, 2.6, 6):
-        for frame in codeword_llrs(code, 2, ebn0, nrng):
-            jobs.append(Job(0, code, frame, 20, 4))
-    model_results(jobs)
-    await env.run_jobs(jobs, 180_000)
-    check_results(jobs, dut._log)
-    iters = sorted({job.expected["iters"] for job in jobs})
-    dut._log.info("iterations seen: %s", iters)
-    assert len(iters) >= 4, f"only iteration counts {iters} were exercised"
+    await convergence_over(dut, "n192_r12", np.linspace(2.0, 2.6, 6), 1)
 
 
 @cocotb.test(timeout_time=100_000 * CLK_NS, timeout_unit="ns")
@@ -447,52 +525,20 @@ async def iteration_limit(dut):
 @cocotb.test(timeout_time=60_000 * CLK_NS, timeout_unit="ns")
 async def noise_free(dut):
     """Clean codewords decode in one iteration."""
-    env, codes = await setup(dut, ["n192_r12", "n384_r13", "n384_r56", "n288_r23"])
-    nrng = np.random.default_rng(seed() + 3)
-    jobs = []
-    for index, code in codes.items():
-        info = nrng.integers(0, 64, size=code.info_symbols)
-        bits = channel.symbol_bits(encoder.encode(code, info))
-        soft = channel.plain_soft(code, np.where(bits == 0, 60, -60))
-        jobs.append(Job(index, code, soft, 10, 8))
-    model_results(jobs)
-    assert all(job.expected["iters"] == 1 and job.expected["status"] == ST_OK for job in jobs)
-    await env.run_jobs(jobs, 55_000)
-    check_results(jobs, dut._log)
+    await clean_frames(dut, ["n192_r12", "n384_r13", "n384_r56", "n288_r23"], 3, 55_000)
 
 
 @cocotb.test(timeout_time=150_000 * CLK_NS, timeout_unit="ns")
 async def mixed_row_weights(dut):
     """Row weight 12 and row weight 3 codes back to back in the two slots."""
-    env, codes = await setup(dut, ["n384_r56", "n384_r13"])
-    nrng = np.random.default_rng(seed() + 4)
-    jobs = []
-    for repeat in range(4):
-        for index in (0, 1):
-            llr = codeword_llrs(codes[index], 1, 1.0 + 0.5 * repeat, nrng)[0]
-            jobs.append(Job(index, codes[index], llr, 6, 20 + repeat))
-    model_results(jobs)
-    env.data_ready_rate = 0.7
-    env.req_ready_rate = 0.5
-    await env.run_jobs(jobs, 140_000)
-    check_results(jobs, dut._log)
+    await two_codes_in_turn(dut, ["n384_r56", "n384_r13"], 4, 1.0, 0.5, 4)
 
 
 @cocotb.test(timeout_time=40_000 * CLK_NS, timeout_unit="ns")
 async def lone_weight12_frames(dut):
     """One row-weight-12 frame at a time, where an iteration's first decisions come soon
     after the last syndrome pass started."""
-    env, codes = await setup(dut, ["n384_r56"])
-    nrng = np.random.default_rng(seed() + 7)
-    code = codes[0]
-    jobs = [
-        Job(0, code, noise_llrs(code, 1, nrng)[0], 4, 6),
-        Job(0, code, codeword_llrs(code, 1, 4.0, nrng)[0], 10, 6),
-    ]
-    model_results(jobs)
-    for job in jobs:
-        await env.run_jobs([job], 15_000)
-    check_results(jobs, dut._log)
+    await lone_frames(dut, "n384_r56", 7, 4.0, 10, 15_000)
 
 
 @cocotb.test(timeout_time=110_000 * CLK_NS, timeout_unit="ns")
@@ -503,18 +549,7 @@ async def abort_mid_decode(dut):
     victims = [Job(1, codes[1], noise_llrs(codes[1], 1, nrng)[0], 30, 6) for _ in range(2)]
     neighbour = Job(0, codes[0], codeword_llrs(codes[0], 1, 2.5, nrng)[0], 10, 6)
     after = [Job(1, codes[1], codeword_llrs(codes[1], 1, 4.0, nrng)[0], 10, 6) for _ in range(2)]
-    jobs = [victims[0], neighbour, after[0], victims[1], after[1]]
-    model_results(jobs)
-
-    # one abort mid-decode, one while the code's entries are still being read
-    await env.run_jobs(jobs[:3], 60_000, abort_after=(victims[0], 1500))
-    await env.run_jobs(jobs[3:], 40_000, abort_after=(victims[1], 2))
-    for victim in victims:
-        req = victim.result["req"]
-        assert req["status"] == ST_ABORTED and req["write"] == 0, f"aborted job answered {req}"
-        assert victim.result["data"] is None
-    assert sorted(env.free_ctx) == list(range(CONTEXTS)), f"contexts still held: {env.free_ctx}"
-    check_results(jobs, dut._log, aborted=victims)
+    await abort_twice(env, victims, neighbour, after, (1500, 2))
 
 
 @cocotb.test(timeout_time=100_000 * CLK_NS, timeout_unit="ns")
@@ -539,17 +574,18 @@ async def throughput_n192(dut):
 
 
 # builds
-def run(name, sim=None, testcase=None):
+def run(name, sim=None, testcase=None, module="test_kl_decoder", extra_env=None):
     kl_sim.run_cocotb(
         toplevel="kl_decoder",
         sources=SOURCES,
-        test_module="test_kl_decoder",
+        test_module=module,
         test_dir=HERE,
         build_dir=BUILD / name,
         seed=7,
         sim=sim,
         testcase=testcase,
         timeout_s=3000,
+        extra_env=extra_env,
     )
 
 

@@ -1,21 +1,12 @@
 # Aborts in the first two iterations, each followed by a frame on the same decoder slot
-import os
-from pathlib import Path
-
 import cocotb
 import numpy as np
 import pytest
 from cocotb.triggers import FallingEdge, ReadOnly
 
-import kl_sim
 from test_kl_decoder import (
-    CLK_NS, CONTEXTS, ST_ABORTED, Job, check_results, codeword_llrs, model_results, noise_llrs, seed, setup,
+    CLK_NS, Job, check_aborted, check_results, codeword_llrs, model_results, noise_llrs, run, seed, setup,
 )
-
-HERE = Path(__file__).resolve().parent
-REPO = HERE.parents[2]
-BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build" / "dv")) / "kl_decoder"
-SOURCES = ["rtl/kl_decoder.f"]
 
 MSG_LEN = 16
 VICTIM_ITERS = 30
@@ -63,12 +54,15 @@ def victim_and_follower(index, code, nrng):
     return victim, follower
 
 
-def check_aborted(env, victims):
-    for victim in victims:
-        req = victim.result["req"]
-        assert req["status"] == ST_ABORTED and req["write"] == 0, f"aborted job answered {req}"
-        assert victim.result["data"] is None
-    assert sorted(env.free_ctx) == list(range(CONTEXTS)), f"contexts still held: {env.free_ctx}"
+async def abort_on_target(dut, env, watch, victim, follower, not_before):
+    """Runs the victim with its abort timed by the watch, then the follower on the same slot."""
+    runner = cocotb.start_soon(env.run_jobs([victim], 30_000))
+    while victim.accepted_at is None:
+        await FallingEdge(dut.clk)
+    watch.target = (victim, victim.accepted_at + not_before)
+    await runner
+    await env.run_jobs([follower], 30_000)
+    assert watch.target is None, f"no pass boundary found after cycle {not_before} of the victim"
 
 
 # tests
@@ -106,15 +100,9 @@ async def abort_on_pass_issue(dut):
     followers = []
     for index, not_before in ((0, 100), (0, 450), (1, 200), (0, 900), (1, 1300)):
         victim, follower = victim_and_follower(index, codes[index], nrng)
-        runner = cocotb.start_soon(env.run_jobs([victim], 30_000))
-        while victim.accepted_at is None:
-            await FallingEdge(dut.clk)
-        watch.target = (victim, victim.accepted_at + not_before)
-        await runner
-        await env.run_jobs([follower], 30_000)
+        await abort_on_target(dut, env, watch, victim, follower, not_before)
         victims.append(victim)
         followers.append(follower)
-        assert watch.target is None, f"no pass boundary found after cycle {not_before} of the victim"
     check_aborted(env, victims)
     check_results(followers, dut._log)
     dut._log.info("aborts that met a pass issue: %d of %d", watch.meetings, len(victims))
@@ -122,24 +110,11 @@ async def abort_on_pass_issue(dut):
 
 
 # builds
-def run(name, sim=None):
-    kl_sim.run_cocotb(
-        toplevel="kl_decoder",
-        sources=SOURCES,
-        test_module="test_kl_decoder_abort",
-        test_dir=HERE,
-        build_dir=BUILD / name,
-        seed=7,
-        sim=sim,
-        timeout_s=3000,
-    )
-
-
 @pytest.mark.unit
 def test_kl_decoder_abort():
-    run("abort")
+    run("abort", module="test_kl_decoder_abort")
 
 
 @pytest.mark.unit
 def test_kl_decoder_abort_verilator():
-    run("abort_verilator", sim="verilator")
+    run("abort_verilator", sim="verilator", module="test_kl_decoder_abort")

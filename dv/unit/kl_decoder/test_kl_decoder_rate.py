@@ -8,13 +8,7 @@ import cocotb
 import numpy as np
 import pytest
 
-import kl_sim
-from test_kl_decoder import CLK_NS, Job, check_results, model_results, noise_llrs, seed, setup
-
-HERE = Path(__file__).resolve().parent
-REPO = HERE.parents[2]
-BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build" / "dv")) / "kl_decoder"
-SOURCES = ["rtl/kl_decoder.f"]
+from test_kl_decoder import BUILD, CLK_NS, Job, check_results, model_results, noise_llrs, run, seed, setup
 
 FRAMES = 10
 ITERATIONS = 6
@@ -44,27 +38,28 @@ async def measure(dut, env, codes, index, frames, rng):
     return steady
 
 
-@cocotb.test(timeout_time=400_000 * CLK_NS, timeout_unit="ns")
-async def cycles_per_frame(dut):
-    """n384_r56 (Z = 16, row weight 12) and n192_r12 one after the other, each with two frames in flight."""
-    env, codes = await setup(dut, ["n384_r56", "n192_r12"])
-    rng = np.random.default_rng(seed() + 11)
+async def measure_codes(dut, names, seed_offset, out):
+    """Measures each code in turn and writes the figures as JSON to the file that the variable out names."""
+    env, codes = await setup(dut, names)
+    rng = np.random.default_rng(seed() + seed_offset)
     figures = {}
     for index, code in codes.items():
         figures[code.name] = await measure(dut, env, codes, index, FRAMES, rng)
-    Path(os.environ["KL_RATE_OUT"]).write_text(json.dumps(figures))
+    Path(os.environ[out]).write_text(json.dumps(figures))
+    return figures
+
+
+@cocotb.test(timeout_time=400_000 * CLK_NS, timeout_unit="ns")
+async def cycles_per_frame(dut):
+    """n384_r56 (Z = 16, row weight 12) and n192_r12 one after the other, each with two frames in flight."""
+    figures = await measure_codes(dut, ["n384_r56", "n192_r12"], 11, "KL_RATE_OUT")
     assert figures["n192_r12"] <= 3600, f"n192_r12: {figures['n192_r12']:.0f} cycles per frame, the target is 3600"
 
 
 @cocotb.test(timeout_time=600_000 * CLK_NS, timeout_unit="ns")
 async def cycles_per_frame_w3(dut):
     """w3_n192_r12 (row weight 5) and the review's C-1 code (Z = 16, row weight 11), reported without a target."""
-    env, codes = await setup(dut, ["w3_n192_r12", "w3_c1"])
-    rng = np.random.default_rng(seed() + 12)
-    figures = {}
-    for index, code in codes.items():
-        figures[code.name] = await measure(dut, env, codes, index, FRAMES, rng)
-    Path(os.environ["KL_RATE_OUT_W3"]).write_text(json.dumps(figures))
+    await measure_codes(dut, ["w3_n192_r12", "w3_c1"], 12, "KL_RATE_OUT_W3")
 
 
 @pytest.mark.unit
@@ -75,15 +70,10 @@ def test_kl_decoder_rate():
     out.parent.mkdir(parents=True, exist_ok=True)
     out.unlink(missing_ok=True)
     out_w3.unlink(missing_ok=True)
-    kl_sim.run_cocotb(
-        toplevel="kl_decoder",
-        sources=SOURCES,
-        test_module="test_kl_decoder_rate",
-        test_dir=HERE,
-        build_dir=BUILD / "rate",
-        seed=7,
+    run(
+        "rate",
         testcase=["cycles_per_frame", "cycles_per_frame_w3"],
-        timeout_s=3000,
+        module="test_kl_decoder_rate",
         extra_env={"KL_RATE_OUT": str(out), "KL_RATE_OUT_W3": str(out_w3)},
     )
     figures = json.loads(out.read_text())

@@ -1,23 +1,13 @@
 # Codes with column weight 3 on the decoder core, bit for bit against the model
-import os
-from pathlib import Path
-
 import cocotb
 import numpy as np
 import pytest
 from cocotb.triggers import FallingEdge, ReadOnly
 
-import kl_sim
-from klmodel import channel, encoder
 from test_kl_decoder import (
-    CLK_NS, CONTEXTS, ST_ABORTED, ST_OK, Job, check_results, codeword_llrs, model_results, noise_llrs, seed,
-    setup,
+    CLK_NS, Job, abort_twice, check_results, clean_frames, codeword_llrs, convergence_over, lone_frames,
+    model_results, noise_llrs, noise_then_codeword, run, seed, setup, sweep_jobs, two_codes_in_turn,
 )
-
-HERE = Path(__file__).resolve().parent
-REPO = HERE.parents[2]
-BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build" / "dv")) / "kl_decoder"
-SOURCES = ["rtl/kl_decoder.f"]
 
 W3_CODES = ["w3_n192_r12", "w3_n384_r13", "w3_mixed_rw12", "w3_c1", "w3_z64"]
 
@@ -53,24 +43,13 @@ class LayerWatch:
                  self.front_pairs, self.back_pairs, self.half_c_waits, self.guard_holds)
 
 
-def clean_llrs(code, rng):
-    info = rng.integers(0, 64, size=code.info_symbols)
-    bits = channel.symbol_bits(encoder.encode(code, info))
-    return channel.plain_soft(code, np.where(bits == 0, 60, -60))
-
-
 # tests
 @cocotb.test(timeout_time=400_000 * CLK_NS, timeout_unit="ns")
 async def w3_noise_sweep(dut):
     """Frames of every weight-3 code over a range of noise levels, two in flight at a time."""
     env, codes = await setup(dut, W3_CODES)
     watch = LayerWatch(dut)
-    nrng = np.random.default_rng(seed() + 21)
-    jobs = []
-    for index, code in codes.items():
-        for ebn0 in (1.5, 3.0, 4.5):
-            llr = codeword_llrs(code, 1, ebn0, nrng, gain=1 + index % 2)[0]
-            jobs.append(Job(index, code, llr, 8, nrng.integers(0, 12)))
+    jobs = sweep_jobs(codes, (1.5, 3.0, 4.5), 2, np.random.default_rng(seed() + 21))
     model_results(jobs)
     await env.run_jobs(jobs, 380_000)
     check_results(jobs, dut._log)
@@ -83,13 +62,7 @@ async def w3_noise_sweep(dut):
 @cocotb.test(timeout_time=100_000 * CLK_NS, timeout_unit="ns")
 async def w3_noise_free(dut):
     """Clean codewords of every weight-3 code decode in one iteration."""
-    env, codes = await setup(dut, W3_CODES)
-    nrng = np.random.default_rng(seed() + 22)
-    jobs = [Job(index, code, clean_llrs(code, nrng), 10, 8) for index, code in codes.items()]
-    model_results(jobs)
-    assert all(job.expected["iters"] == 1 and job.expected["status"] == ST_OK for job in jobs)
-    await env.run_jobs(jobs, 90_000)
-    check_results(jobs, dut._log)
+    await clean_frames(dut, W3_CODES, 22, 90_000)
 
 
 @cocotb.test(timeout_time=250_000 * CLK_NS, timeout_unit="ns")
@@ -117,18 +90,7 @@ async def w2_w3_interleave(dut):
 @cocotb.test(timeout_time=150_000 * CLK_NS, timeout_unit="ns")
 async def w3_row_weight_12_then_3(dut):
     """The mixed code with a row of weight 12 and a weight-3 code with rows of weight 3, back to back."""
-    env, codes = await setup(dut, ["w3_mixed_rw12", "w3_n384_r13"])
-    nrng = np.random.default_rng(seed() + 24)
-    jobs = []
-    for repeat in range(3):
-        for index in (0, 1):
-            llr = codeword_llrs(codes[index], 1, 1.5 + 0.75 * repeat, nrng)[0]
-            jobs.append(Job(index, codes[index], llr, 6, 20 + repeat))
-    model_results(jobs)
-    env.data_ready_rate = 0.7
-    env.req_ready_rate = 0.5
-    await env.run_jobs(jobs, 140_000)
-    check_results(jobs, dut._log)
+    await two_codes_in_turn(dut, ["w3_mixed_rw12", "w3_n384_r13"], 3, 1.5, 0.75, 24)
 
 
 @cocotb.test(timeout_time=120_000 * CLK_NS, timeout_unit="ns")
@@ -140,10 +102,7 @@ async def c1_alone_and_interleaved(dut):
     watch = LayerWatch(dut)
     nrng = np.random.default_rng(seed() + 25)
     code = codes[0]
-    alone = [
-        Job(0, code, noise_llrs(code, 1, nrng)[0], 4, 6),
-        Job(0, code, codeword_llrs(code, 1, 3.0, nrng)[0], 10, 6),
-    ]
+    alone = noise_then_codeword(code, 3.0, 10, nrng)
     beside = [
         Job(0, code, noise_llrs(code, 1, nrng)[0], 5, 6),
         Job(1, codes[1], noise_llrs(codes[1], 1, nrng)[0], 8, 6),
@@ -163,33 +122,14 @@ async def mixed_lone_frames(dut):
     """w3_mixed_rw12 one frame at a time. Its layer 0 of weight 12 shares late entries with
     the last layer, so the next iteration's layer 0 issues before the last layer's decision
     reads, which must still see the messages that its message reads saw."""
-    env, codes = await setup(dut, ["w3_mixed_rw12"])
-    nrng = np.random.default_rng(seed() + 28)
-    code = codes[0]
-    jobs = [Job(0, code, noise_llrs(code, 1, nrng)[0], 4, 6), Job(0, code, codeword_llrs(code, 1, 2.5, nrng)[0], 8, 6)]
-    model_results(jobs)
-    for job in jobs:
-        await env.run_jobs([job], 25_000)
-    check_results(jobs, dut._log)
+    await lone_frames(dut, "w3_mixed_rw12", 28, 2.5, 8, 25_000)
 
 
 @cocotb.test(timeout_time=200_000 * CLK_NS, timeout_unit="ns")
 async def w3_convergence_spread(dut):
     """Weight-3 frames that converge at many iterations, so early stop drops the next
     iteration's passes in mid-flight."""
-    env, codes = await setup(dut, ["w3_n192_r12"])
-    nrng = np.random.default_rng(seed() + 26)
-    code = codes[0]
-    jobs = []
-    for ebn0 in np.linspace(1.6, 2.4, 6):
-        for frame in codeword_llrs(code, 2, ebn0, nrng):
-            jobs.append(Job(0, code, frame, 20, 4))
-    model_results(jobs)
-    await env.run_jobs(jobs, 180_000)
-    check_results(jobs, dut._log)
-    iters = sorted({job.expected["iters"] for job in jobs})
-    dut._log.info("iterations seen: %s", iters)
-    assert len(iters) >= 4, f"only iteration counts {iters} were exercised"
+    await convergence_over(dut, "w3_n192_r12", np.linspace(1.6, 2.4, 6), 26)
 
 
 @cocotb.test(timeout_time=120_000 * CLK_NS, timeout_unit="ns")
@@ -203,39 +143,16 @@ async def w3_abort_mid_decode(dut):
     neighbour = Job(1, codes[1], codeword_llrs(codes[1], 1, 2.5, nrng)[0], 10, 6)
     after = [Job(0, codes[0], codeword_llrs(codes[0], 1, 3.0, nrng)[0], 10, 6),
              Job(1, codes[1], codeword_llrs(codes[1], 1, 3.0, nrng)[0], 10, 6)]
-    jobs = [victims[0], neighbour, after[0], victims[1], after[1]]
-    model_results(jobs)
-
-    await env.run_jobs(jobs[:3], 60_000, abort_after=(victims[0], 1700))
-    await env.run_jobs(jobs[3:], 40_000, abort_after=(victims[1], 3))
-    for victim in victims:
-        req = victim.result["req"]
-        assert req["status"] == ST_ABORTED and req["write"] == 0, f"aborted job answered {req}"
-        assert victim.result["data"] is None
-    assert sorted(env.free_ctx) == list(range(CONTEXTS)), f"contexts still held: {env.free_ctx}"
-    check_results(jobs, dut._log, aborted=victims)
+    await abort_twice(env, victims, neighbour, after, (1700, 3))
 
 
 # builds
-def run(name, sim=None):
-    kl_sim.run_cocotb(
-        toplevel="kl_decoder",
-        sources=SOURCES,
-        test_module="test_kl_decoder_w3",
-        test_dir=HERE,
-        build_dir=BUILD / name,
-        seed=7,
-        sim=sim,
-        timeout_s=3000,
-    )
-
-
 @pytest.mark.unit
 @pytest.mark.slow
 def test_kl_decoder_w3():
-    run("w3")
+    run("w3", module="test_kl_decoder_w3")
 
 
 @pytest.mark.unit
 def test_kl_decoder_w3_verilator():
-    run("w3_verilator", sim="verilator")
+    run("w3_verilator", sim="verilator", module="test_kl_decoder_w3")

@@ -9,6 +9,7 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 import kl_sim
 from test_kl_decoder import CLK_NS, ST_ABORTED, Job, check_results, codeword_llrs, model_results, noise_llrs, seed, setup
+from test_kl_decoder_abort import abort_on_target
 
 # cocotb collects the imported tests, which then run again with the checks bound in
 from test_kl_decoder_abort import abort_on_pass_issue  # noqa: F401
@@ -71,15 +72,9 @@ async def abort_on_offer(dut):
         victim = Job(index, code, noise_llrs(code, 1, nrng)[0], 30, 6)
         follower = Job(index, code, codeword_llrs(code, 1, 2.0, nrng)[0], 4, 6)
         model_results([victim, follower])
-        runner = cocotb.start_soon(env.run_jobs([victim], 30_000))
-        while victim.accepted_at is None:
-            await FallingEdge(dut.clk)
-        watch.target = (victim, victim.accepted_at + not_before)
-        await runner
-        await env.run_jobs([follower], 30_000)
+        await abort_on_target(dut, env, watch, victim, follower, not_before)
         victims.append(victim)
         followers.append(follower)
-        assert watch.target is None, f"no pass boundary found after cycle {not_before} of the victim"
     for victim in victims:
         assert victim.result["req"]["status"] == ST_ABORTED, f"aborted job answered {victim.result['req']}"
     check_results(followers, dut._log)
