@@ -551,9 +551,12 @@ that way.
      - Two frames of each of the five codes, one at a point where some frames
        fail and one where nearly all converge, on four rings, with random RV
        and ITER (2 or 3). Every other frame has a random E of half to twice
-       the buffer.
+       the buffer. Then two frames with erasures in punctured and shortened
+       columns of weight 3: half the buffer of w3_n384_r13 sent noise-free,
+       and w3_z64 with every LLR at 0, which ties all 64 symbols.
      - Output bits, ITERATIONS and SYNDROME_WEIGHT equal to the model, and at
-       least one frame needs a second iteration.
+       least one frame needs a second iteration. The model recovers the
+       half-sent frame.
    * - Weight3EncodeTest
      - Two encodes of each code, one with E past the buffer and one with E
        shorter, then a decode of each full-length output as noise-free LLRs.
@@ -588,14 +591,41 @@ that way.
      - ID, reset values and a read-back of every register of release 1.0 at
        its release 1.0 address, and of a few undefined addresses. CODE_COUNT
        per code, with byte strobes and while the code is valid. Entries 0 to
-       71 of two codes, and the entries of a valid w3_mixed_rw12. Commits of
-       codes one edit away from good ones: an information column of weight
-       0, 1 and 4, a parity column of weight 3, a weight-3 column with two
-       entries in one block row, and a CODE_COUNT of 73 and 127.
+       71 of two codes, byte strobes on entries 48 to 71, and the entries of
+       a valid w3_mixed_rw12. Commits of codes one edit away from good ones:
+       an information column of weight 0, 1 and 4, a parity column of weight
+       3, a weight-3 column with two entries in one block row, and a
+       CODE_COUNT of 73 and 127. Then codes that break two rules at once (a
+       CODE_COUNT of 72 over columns of weight 4, a column of weight 4 with
+       two entries in one row, in a row of weight 13, or beside a parity
+       column of weight 3), w3_c1 with entries 47 and 48 swapped or a
+       coefficient of 0 in its last entry, w3_n192_r12 with a CODE_COUNT of
+       0, and n192_r12 with a CODE_COUNT of 12. Last, a second reset, and a
+       read of entry 48 and a write of entry 71 of code 6, which held 72
+       entries, in the first cycles after it, while the code table is
+       cleared.
      - ID reads 0x4B4C0102, the release 1.0 registers behave as the job
        model's register map, and each refused code reads the reason that the
-       model gives (COLUMN_WEIGHT, PARITY, SAME_ROW or DIMENSIONS). The gaps
-       at 0x1C0 and 0x360 read 0 and hold nothing.
+       model gives, the lower one where two rules are broken. n192_r12 is
+       accepted. The gaps at 0x1C0 and 0x360 read 0 and hold nothing. After
+       the second reset the write is kept and every other entry of code 6
+       reads 0.
+   * - Weight3CodeRewriteTest
+     - w3_n192_r12 is invalidated while a job that fails at ITER 3 decodes
+       on it, 600 cycles after its LLRs arrived, and its CODE_DIM,
+       CODE_COUNT and entries 0, 14 and 60 are written. A descriptor on the
+       code follows. Once the job has completed, n192_r12 is committed into
+       the same entry with a CODE_COUNT of 0 and decodes one frame.
+     - CODE_STATUS reads BUSY and not VALID and the writes are ignored while
+       the job runs. The job ends as the model gives for the old code, the
+       later descriptor gets BAD_CODE, and BUSY then clears. Entries 12 to
+       14 keep the old code's values, n192_r12 is accepted, and its frame
+       equals the model.
+   * - Weight3InvalidateDuringLoadTest
+     - As Weight3CodeRewriteTest up to the completion of the job, but with
+       a job that fails at ITER 1 and the INVALIDATE written as soon as its
+       LLRs have arrived, while they are copied into its HARQ slot.
+     - As Weight3CodeRewriteTest, and no design assertion fails.
    * - Weight3AcceptanceTest (``make test-slow``)
      - 100 frames alternating w3_n192_r12 and w3_c1 at four Eb/N0 points
        each, on four rings, with random RV and E.

@@ -197,6 +197,39 @@ class KlBaseTest(uvm_test):
             handle.write(f"{per_frame:.1f}\n")
         return per_frame
 
+    async def decode_sent_codewords(self, jobs, first_slot=0):
+        """Checks by galois that the bits of every completed encode in jobs, (info, job) pairs, whose E covers
+        the buffer come from a codeword, then decodes each as noise-free LLRs and returns those decodes,
+        which the model must end OK after one iteration."""
+        decodes = []
+        for info, item in jobs:
+            desc = item.submission.descriptor
+            code = item.code
+            if desc.e_bits < code.buf_len:
+                continue
+            data = bytes(self.env.memory.read(desc.out_addr, ratematch.packed_length(desc.e_bits)))
+            bits = ratematch.unpack_bits(data, desc.e_bits)
+
+            # the punctured symbols are never sent, so they come from the information
+            word_bits = np.zeros(6 * code.n, dtype=np.int64)
+            word_bits[ratematch.buffer_bits(code)[ratematch.positions(code, desc.rv, len(bits))]] = bits
+            word = ratematch.bits_to_symbols(word_bits)
+            word[: code.punct] = info[: code.punct]
+            assert not np.any(syndrome(code, word)), f"{code.name} rv {desc.rv}: sent bits are not a codeword"
+
+            llrs = llr_bytes(noise_free_llrs(bits), self.rng)
+            decodes.append(self.decode_descriptor(code, llrs, rv=desc.rv, slot=(first_slot + len(decodes)) % 32))
+
+        posted = []
+        for item in decodes:
+            posted += await self.post(len(posted) % 4, [item])
+        await self.wait_for_completions()
+        for item in posted:
+            record = item.results[0].record
+            assert record.status == job.OK and record.iterations == 1, (
+                f"model needs {record.iterations} iterations for a noise-free {item.code.name} codeword")
+        return posted
+
     async def clear_irq(self):
         status = await self.read(job.IRQ_STATUS)
         if status:

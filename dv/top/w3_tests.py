@@ -2,12 +2,12 @@
 
 import os
 
+import cocotb
 import numpy as np
 import pyuvm
 from cocotb.triggers import ClockCycles
 
 from cover import row_weights
-from env import syndrome
 from klmodel import code as codes
 from klmodel import channel, decoder, job, ratematch
 from klmodel.job import entry_address
@@ -47,6 +47,8 @@ TABLE_ENTRIES = 72
 # registers whose write starts or stops something, left out of the read-back sweep
 SIDE_EFFECTS = ("CODE_CTRL", "ABORT", "FLUSH", "SLOT_INVALIDATE", "RING_CTRL", "CPL_CTRL")
 UNDEFINED = (0x060, 0x0FC, 0x1C0, 0x1FC, 0x2FC, 0x360, 0x7FC)
+TABLE_CLEAR_CYCLES = 1152
+CLEAR_WORD = 0x2A15_0C03
 
 
 def model_outcome(code, rv, data, iter_limit, offset):
@@ -112,6 +114,21 @@ class Weight3DecodeSweepTest(Weight3BaseTest):
                 e_bits = code.buf_len if number % 2 else int(self.rng.integers(code.buf_len // 2, 2 * code.buf_len))
                 items[number % 4].append(self.w3_decode(name, ebn0, rv=rv, e_bits=e_bits, iter_limit=iter_limit))
                 number += 1
+
+        # erasures in punctured and shortened weight-3 columns: half the buffer sent noise-free, then no LLRs at all
+        half = codes.load("w3_n384_r13")
+        _, word, _ = frame(half, 1, half.buf_len // 2, 5.0, self.rng)
+        erased = llr_bytes(noise_free_llrs(sent_bits(half, 1, half.buf_len // 2, word)), self.rng)
+        assert model_outcome(half, 1, erased, 3, self.env.model.cnp_offset)[1] == 0, "erased frame not recovered"
+        blank = codes.load("w3_z64")
+        zeros = llr_bytes(np.zeros(blank.buf_len, dtype=np.int64), self.rng)
+        for code, data in ((half, erased), (blank, zeros)):
+            weights = column_weights(code)
+            assert code.punct and code.shorten and weights[0] == 3 and weights[(code.k - 1) // code.z] == 3, (
+                f"{code.name} has no punctured and shortened columns of weight 3")
+            items[number % 4].append(self.decode_descriptor(code, data, rv=1, slot=self.slot(), iter_limit=3))
+            number += 1
+
         for ring, ring_items in items.items():
             await self.post(ring, ring_items)
 
@@ -126,7 +143,6 @@ class Weight3EncodeTest(Weight3BaseTest):
     code_names = W3_CODES
 
     async def body(self):
-        env = self.env
         jobs = []
         for number, name in enumerate(self.code_names):
             code = codes.load(name)
@@ -140,37 +156,8 @@ class Weight3EncodeTest(Weight3BaseTest):
                 jobs += [(info, item) for item in await self.post(rv, [(desc, canary)])]
         await self.wait_for_completions()
 
-        decodes = []
-        for info, item in jobs:
-            desc = item.submission.descriptor
-            code = item.code
-            if desc.e_bits < code.buf_len:
-                continue
-            data = bytes(env.memory.read(desc.out_addr, ratematch.packed_length(desc.e_bits)))
-            bits = ratematch.unpack_bits(data, desc.e_bits)
-            word = codeword_from_bits(code, info, desc.rv, bits)
-            assert not np.any(syndrome(code, word)), f"{code.name} rv {desc.rv}: sent bits are not a codeword"
-            llrs = llr_bytes(noise_free_llrs(bits), self.rng)
-            decodes.append(self.decode_descriptor(code, llrs, rv=desc.rv, slot=self.slot()))
-        assert len(decodes) == len(self.code_names)
-        posted = []
-        for item in decodes:
-            posted += await self.post(len(posted) % 4, [item])
-        await self.wait_for_completions()
-        for item in posted:
-            record = item.results[0].record
-            assert record.status == job.OK and record.iterations == 1, (
-                f"model needs {record.iterations} iterations for a noise-free {item.code.name} codeword")
-
-
-def codeword_from_bits(code, info, rv, bits):
-    """The codeword behind one redundancy version's bits, with the punctured symbols taken from info."""
-    position = ratematch.positions(code, rv, len(bits))
-    word_bits = np.zeros(6 * code.n, dtype=np.int64)
-    word_bits[ratematch.buffer_bits(code)[position]] = bits
-    word = ratematch.bits_to_symbols(word_bits)
-    word[: code.punct] = info[: code.punct]
-    return word
+        posted = await self.decode_sent_codewords(jobs)
+        assert len(posted) == len(self.code_names), f"{len(posted)} full-length encodes for {len(self.code_names)} codes"
 
 
 @pyuvm.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
@@ -307,6 +294,26 @@ class Weight3RegisterTest(Weight3BaseTest):
         await self.code_count()
         await self.high_entries()
         await self.refusals()
+        await self.table_clear()
+
+    async def table_clear(self):
+        # Reset again while code 6 holds 72 entries. Only the first entry access meets the clear, because
+        # accesses are served in order, so the read goes straight to the AXI4-Lite master.
+        await self.env.reset()
+        start = self.env.cycles.now
+        last = entry_address(TABLE_ENTRIES - 1)
+        await self.write(job.CODE_SEL, 6)
+        read = cocotb.start_soon(self.env.axil.read(entry_address(job.LOW_ENTRIES), 4))
+        issued = self.env.cycles.now - start
+        assert issued < TABLE_CLEAR_CYCLES, f"the entry accesses left {issued} cycles after reset, after the clear"
+        await self.write(last, CLEAR_WORD)
+        seen = int.from_bytes((await read).data, "little")
+        assert seen == 0, f"entry 48 of code 6 reads {seen:#010x} during the clear after reset"
+
+        for number in range(TABLE_ENTRIES):
+            expected = CLEAR_WORD if entry_address(number) == last else 0
+            seen = await self.read(entry_address(number))
+            assert seen == expected, f"entry {number} of code 6 reads {seen:#010x}, expected {expected:#010x}"
 
     async def release_map(self):
         seen = await self.read(RELEASE_1_0_MAP["ID"])
@@ -382,6 +389,15 @@ class Weight3RegisterTest(Weight3BaseTest):
             for address in (0x1C0, 0x1FC, 0x360):
                 assert await self.read(address) == 0, f"{address:#05x} reads back a value"
 
+        # byte strobes in the upper window
+        await self.write(job.CODE_SEL, 6)
+        for number, data, strobe in ((48, 0x0000_1200, 0x2), (60, 0xFFFF_FFFF, 0x4), (71, 0, 0xC)):
+            expected = job.Registers.merge(words[6][number], data, strobe, job.Registers.ENTRY_MASK)
+            await self.write(entry_address(number), data, strobe)
+            seen = await self.read(entry_address(number))
+            assert seen == expected, (
+                f"entry {number} after writing {data:#010x} with strobe {strobe:#x}: {seen:#010x}, expected {expected:#010x}")
+
         # a committed code with more than 48 entries keeps them all
         code = codes.load("w3_mixed_rw12")
         entries = job.code_register_values(code)[4]
@@ -407,6 +423,12 @@ class Weight3RegisterTest(Weight3BaseTest):
         # the same table entry then takes a good code
         sequence = await ProgramCodeSeq(self.env, slot, codes.load("w3_c1")).run()
         assert sequence.status == 1, f"w3_c1 refused after the bad codes, CODE_STATUS {sequence.status:#x}"
+
+        # a CODE_COUNT of 2 nb written out is the same as 0
+        code = codes.load("n192_r12")
+        assert self.model_reason(code, 2 * code.nb) == codes.ACCEPTED
+        sequence = await ProgramCodeSeq(self.env, slot + 1, code, count=2 * code.nb).run()
+        assert sequence.status == 1, f"n192_r12 with CODE_COUNT 12 refused, CODE_STATUS {sequence.status:#x}"
 
     @staticmethod
     def model_reason(code, count):
@@ -456,6 +478,30 @@ def refused_codes():
     moved = small.entries[column0[0]][0]
     same_row = edited(small, drop=[column0[2]], add=[(moved, col, (shift + 1) % small.z, coef)])
 
+    # two rules broken at once, where the lower reason wins
+    fourth = edited(small, add=[(row, col, (shift + 1) % small.z, coef)])
+    crowded = codes.load("w3_mixed_rw12")
+    full_row = next(row for row in range(crowded.mb) if len([e for e in crowded.entries if e[0] == row]) == 12)
+    spare = next(col for col in range(crowded.nb - crowded.mb)
+                 if len(column(crowded, col)) == 3 and full_row not in {e[0] for e in crowded.entries if e[1] == col})
+    middle = codes.load("w3_n384_r13")
+    spare_column = next(col for col in range(middle.nb - middle.mb) if len(column(middle, col)) == 3)
+    parity_row = next(row for row in range(middle.mb)
+                      if row not in {e[0] for e in middle.entries if e[1] == middle.nb - middle.mb})
+    both = edited(middle, add=[(free_row(middle, spare_column), spare_column, 1, 7),
+                               (parity_row, middle.nb - middle.mb, 0, 9)])
+
+    # the commit reads on across the two entry windows, up to the last entry
+    swapped = list(large.entries)
+    swapped[47], swapped[48] = swapped[48], swapped[47]
+    last_zero = list(large.entries)
+    last_zero[-1] = last_zero[-1][:3] + (0,)
+
+    def replaced(base, entries):
+        return codes.Code.from_dict({**base.to_dict(), "entries": entries, "name": None})
+
+    over = codes.load("bad_dimensions_count73")
+
     return [
         ("information column of weight 0", codes.COLUMN_WEIGHT, edited(small, drop=column0), None),
         ("information column of weight 1", codes.COLUMN_WEIGHT, edited(small, drop=column0[1:]), None),
@@ -464,7 +510,87 @@ def refused_codes():
         ("weight-3 column twice in one block row", codes.SAME_ROW, same_row, None),
         ("entry count 73", codes.DIMENSIONS, small, 73),
         ("entry count 127", codes.DIMENSIONS, small, 127),
+        ("entry count 72 with columns of weight 4", codes.COLUMN_WEIGHT, over, 72),
+        ("CODE_COUNT 0 on a 15-entry code", codes.ROW_WEIGHT, small, 0),
+        ("column of weight 4 twice in one block row", codes.SAME_ROW, fourth, None),
+        ("column of weight 4 in a row of weight 13", codes.COLUMN_WEIGHT, edited(crowded, add=[(full_row, spare, 1, 7)]),
+         None),
+        ("column of weight 4 and a parity column of weight 3", codes.COLUMN_WEIGHT, both, None),
+        ("entries 47 and 48 swapped", codes.ORDER, replaced(large, swapped), None),
+        ("coefficient 0 in the last entry", codes.ENTRY, replaced(large, last_zero), None),
     ]
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class Weight3CodeRewriteTest(Weight3BaseTest):
+    """A weight-3 code invalidated while a job decodes on it, then rewritten with a weight-2 code and CODE_COUNT 0."""
+
+    busy_iterations = 3
+    # the commit of a 1,152-position buffer into its slot takes about 120 cycles, so the job decodes by then
+    invalidate_delay = 600
+
+    async def body(self):
+        code = codes.load("w3_n192_r12")
+        entries = job.code_register_values(code)[4]
+        index = await self.invalidate_under_job(code)
+
+        # CODE_COUNT 0 reads 2 nb entries, so the entries left past them are never read
+        weight2 = codes.load("n192_r12")
+        assert weight2.count == 0 and len(entries) > 2 * weight2.nb
+        await self.program(index, weight2)
+        for number in range(2 * weight2.nb, len(entries)):
+            seen = await self.read(entry_address(number))
+            assert seen == entries[number], (
+                f"entry {number} reads {seen:#010x} after the commit, expected {entries[number]:#010x}")
+        await self.post(0, [self.w3_decode(weight2.name, EBN0_POINTS[weight2.name][3], slot=0, iter_limit=3)])
+
+    async def invalidate_under_job(self, code):
+        """Invalidates a code a set time after a job's LLRs have arrived and returns its table index once
+        the job has completed."""
+        env = self.env
+        index = self.code_index[code.name]
+        dim, _, _, _, entries = job.code_register_values(code)
+
+        data = non_converging_llrs(code, 0, code.buf_len, self.busy_iterations, env.model.cnp_offset, self.rng)
+        running = self.decode_descriptor(code, data, slot=0, iter_limit=self.busy_iterations)
+        await self.post(0, [running])
+        await self.wait_read_done(running[0].in_addr, running[0].e_bits)
+        await ClockCycles(env.dut.clk, self.invalidate_delay)
+        await self.write(job.CODE_SEL, index)
+        await self.write(job.CODE_CTRL, job.CODE_INVALIDATE)
+        env.model.table.invalidate(index)
+        self.logger.info(f"INVALIDATE of code {index} answered at cycle {env.cycles.now}, "
+                         f"{self.invalidate_delay} cycles after the LLRs arrived")
+
+        # read-only while the job uses it
+        held = {job.CODE_DIM: dim, CODE_COUNT: len(entries), entry_address(0): entries[0],
+                entry_address(len(entries) - 1): entries[-1], entry_address(60): 0}
+        for address, value in held.items():
+            await self.write(address, ~value & 0xFFFF_FFFF)
+        status = await self.read(job.CODE_STATUS)
+        assert status & 3 == 2, f"CODE_STATUS {status:#x} after INVALIDATE under a running job, expected BUSY"
+        assert not (await self.read(job.CODE_VALID)) >> index & 1, "CODE_VALID set after INVALIDATE"
+        for address, value in held.items():
+            seen = await self.read(address)
+            assert seen == value, f"{address:#05x} written while BUSY: reads {seen:#x}, expected {value:#x}"
+
+        # a descriptor read after the INVALIDATE gets BAD_CODE, the running job ends on the old code
+        await self.post(1, [self.noisy_decode(code.name, EBN0_POINTS[code.name][3], slot=1)])
+        await self.wait_for_completions()
+        status = await wait_not_busy(self)
+        assert status & 3 == 0, f"CODE_STATUS {status:#x} once the job has completed"
+        return index
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class Weight3InvalidateDuringLoadTest(Weight3CodeRewriteTest):
+    """The INVALIDATE as soon as the job's LLRs have arrived, while they are copied into its HARQ slot."""
+
+    busy_iterations = 1
+    invalidate_delay = 0
+
+    async def body(self):
+        await self.invalidate_under_job(codes.load("w3_n192_r12"))
 
 
 @pyuvm.test(timeout_time=8 * TIMEOUT_US, timeout_unit="us")
