@@ -181,8 +181,8 @@ class KlBaseTest(uvm_test):
 
     async def stream_throughput(self, code):
         """Streams self.frames non-converging frames of one code at 6 iterations on ring 0 and
-        returns the cycles per frame between completions once the stream has settled, also
-        written to KL_THROUGHPUT_FILE."""
+        returns the cycles per frame between the completions of the middle half of the stream,
+        also written to KL_THROUGHPUT_FILE."""
         items = []
         for number in range(self.frames):
             data = non_converging_llrs(code, number % 4, code.buf_len, 6, self.env.model.cnp_offset, self.rng)
@@ -191,8 +191,12 @@ class KlBaseTest(uvm_test):
         await self.wait_for_completions()
 
         times = self.env.checker.checker.cpl_response_cycles[-self.frames :]
-        settled = times[self.frames // 4 :]
-        per_frame = (settled[-1] - settled[0]) / (len(settled) - 1)
+        self.logger.info(f"completions of {code.name} at cycles {times}")
+
+        # the ends are left out because the decoder slots fill at the start and run dry at the end
+        # the two slots finish in pairs, so the window spans an even number of gaps
+        quarter = self.frames // 4
+        per_frame = (times[3 * quarter] - times[quarter]) / (2 * quarter)
         with open(os.environ.get("KL_THROUGHPUT_FILE", "throughput.txt"), "w") as handle:
             handle.write(f"{per_frame:.1f}\n")
         return per_frame
