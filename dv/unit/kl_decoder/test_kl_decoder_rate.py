@@ -10,25 +10,30 @@ import pytest
 
 from test_kl_decoder import BUILD, CLK_NS, Job, check_results, model_results, noise_llrs, run, seed, setup
 
-FRAMES = 10
+FRAMES = 24
 ITERATIONS = 6
 ROW_CYCLES = 16
 
 
 async def measure(dut, env, codes, index, frames, rng):
     """Run noise frames, which never converge, back to back and return the steady-state
-    cycles per frame, from the second frame's end to the last one's."""
+    cycles per frame over the completions of the middle half of the stream."""
     code = codes[index]
     name = code.name
     env.most_running = 0
     jobs = [Job(index, code, llr, ITERATIONS, 30) for llr in noise_llrs(code, frames, rng)]
     model_results(jobs)
     assert all(job.expected["iters"] == ITERATIONS for job in jobs)
-    await env.run_jobs(jobs, 200_000)
+    await env.run_jobs(jobs, 400_000)
     check_results(jobs, dut._log)
     assert env.most_running >= 2, "the two decoder slots never held frames at the same time"
     done = sorted(job.done_at for job in jobs)
-    steady = (done[-1] - done[1]) / (frames - 2)
+    dut._log.info("%s completions at cycles %s", name, done)
+
+    # the ends are left out because the decoder slots fill at the start and run dry at the end
+    # the two slots finish in pairs, so the window spans an even number of gaps
+    quarter = frames // 4
+    steady = (done[3 * quarter] - done[quarter]) / (2 * quarter)
 
     # every row pass holds the CNP input for 16 cycles an edge, so no two frames can beat this
     row_cycles = sum(ROW_CYCLES * sum(1 for row, _, _, _ in code.entries if row == r) for r in range(code.mb))
