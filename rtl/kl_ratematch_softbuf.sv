@@ -538,11 +538,12 @@ module kl_ratematch_softbuf
       part_valid_q |-> {1'b0, part_index_q} < (PartBits + 1)'(Parts))
   else $error("kl_ratematch_softbuf: staging part %0d out of range", part_index_q);
 
+  // INVALIDATE can clear the code's valid bit after the job has taken it, and the job still
+  // runs on the old code, so only the buffer length is checked here.
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == SETUP |-> code_q.valid && int'(code_q.buf_len) == GF_BITS * (int'(code_q.nb) * int'(code_q.z)
+      state_q == SETUP |-> int'(code_q.buf_len) == GF_BITS * (int'(code_q.nb) * int'(code_q.z)
       - int'(code_q.punct) - int'(code_q.shorten)))
-  else
-    $error("kl_ratematch_softbuf: code %0d is not valid or its buffer length is off", job_q.code);
+  else $error("kl_ratematch_softbuf: code %0d buffer length is off", job_q.code);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
