@@ -130,9 +130,10 @@ merged report shows them.
        read of an A or B edge, so the pass waits for it to land.
      - Weight3InterleaveTest (13)
    * - ``w3_syndrome_guard_hold``
-     - The syndrome guard holds the next pass of a slot that decodes a
-       weight-3 code, because its first decision write would land before the
-       previous syndrome pass has read every decision.
+     - The syndrome guard's wait is nonzero in a slot that decodes a weight-3
+       code, because a syndrome pass of that slot is still reading decisions.
+       The guard has never been seen to delay a pass (design document, section
+       "Pass scheduler"), so the point counts nonzero waits, not delays.
      - Weight3SyndromeGuardTest (14)
 
 The tests that the table names set up their cases as follows.
