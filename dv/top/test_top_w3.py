@@ -54,8 +54,6 @@ def test_w3_code_rewrite_under_job():
     run("Weight3CodeRewriteTest")
 
 
-@pytest.mark.known_issue("an INVALIDATE while a job's LLRs are copied into its HARQ slot fails the design's "
-                         "assertion in kl_ratematch_softbuf that the job's code is valid")
 def test_w3_invalidate_during_load():
     run("Weight3InvalidateDuringLoadTest")
 
