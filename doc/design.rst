@@ -617,8 +617,8 @@ rests on the order of the parity columns in row 0.
 The throughput of a code follows from its number of edges, because every edge
 takes one cycle of CNP input per iteration and frame. w3_n192_r12 has 15
 entries at Z = 32, or 480 edges, so six iterations take at least 2,880 cycles,
-and we measure 2,926 cycles per frame with two frames in flight. w3_c1 has
-1,056 edges and a floor of 6,336 cycles, and we measure 7,790. At Z = 16 a
+and we measure 2,925 cycles per frame with two frames in flight. w3_c1 has
+1,056 edges and a floor of 6,336 cycles, and we measure 7,792. At Z = 16 a
 layer is a single pass, so the waits between the three layers of a VN are no
 longer hidden behind the other slot's passes. No target is set for codes of
 column weight 3, and the 3,600-cycle target stays on n192_r12, which keeps its
