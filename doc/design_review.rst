@@ -396,7 +396,7 @@ queued during a pass, and the reset pass from three random RAM states.
        half picked after the adders. A window read is answered a cycle later,
        still inside the 16-cycle bound. kl_hist alone went from +126.2 to
        +623.7 ps.
-     - ``make synth`` (Measured results in the README), kl_hist unit tests
+     - ``make synth`` (document "Klatovy-LDPC", section "Measured results"), kl_hist unit tests
        and ``kl_hist_count`` on the new pipeline
 
 Codes with column weight 3
@@ -411,6 +411,16 @@ scoreboard orders reads and writes across halves A, B and C, a VN's last edge
 in layer order sees final messages, both sums fit 10 bits, the largest legal
 code has 66 base entries, and the register map has room for entries 48 to 71.
 
+A second review, of the design as it landed, worked cases through the
+specification, the design document and the model, and found C-7 to C-10. It
+found no case of wrong bits, a hang or a lost completion. It also checked 291
+random legal codes of mixed column weight in the model (every codeword
+satisfies H, every noise-free frame decodes in one iteration, and only the
+three with D = 0 are refused), the encoder's parity solve against
+back-substitution, and the memory sizes, CNP output times and syndrome guard
+bound of the design document. A top-level test written from the
+specification afterwards found C-11.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 30 22
@@ -422,7 +432,7 @@ code has 66 base entries, and the register map has room for entries 48 to 71.
      - Covered by
    * - C-1
      - N = 384, Z = 16, nb = 24, mb = 6, 18 information columns of weight 3,
-       row weight 11 (E/16 = 66), rows 0 and 5 sharing only a parity column,
+       row weight 11 (66 base entries, 1,056 edges), rows 0 and 5 sharing only a parity column,
        the other decoder slot empty. Layer 0 of iteration k+1 issues as soon
        as layer 5's input ends, its first decision write lands 16 cycles after
        the last one of iteration k, and a 66-cycle syndrome pass then reads
@@ -438,7 +448,7 @@ code has 66 base entries, and the register map has room for entries 48 to 71.
      - kl_decoder ``c1_alone_and_interleaved`` (``make test-slow``, the
        guard's wait must be nonzero at least once), top-level ``Weight3SyndromeGuardTest`` (w3_c1 alone and
        beside a weight-2 frame, equal to the model), the cover point
-       ``w3_syndrome_guard_hold``. w3_c1 runs at 7,790 cycles per frame at 6
+       ``w3_syndrome_guard_hold``. w3_c1 runs at 7,792 cycles per frame at 6
        iterations against a CNP input floor of 6,336 (kl_decoder rate
        testbench, ``make test-slow``). The proofs of the scheduler do not reach a
        syndrome pass, so this check runs in the simulator only. With the
@@ -464,7 +474,7 @@ code has 66 base entries, and the register map has room for entries 48 to 71.
      - Low
      - The example is row weight 5, E = 480, about 2,980 cycles per frame at
        6 iterations.
-     - w3_n192_r12 at 2,926 cycles per frame at 6 iterations (kl_decoder
+     - w3_n192_r12 at 2,925 cycles per frame at 6 iterations (kl_decoder
        rate testbench, ``make test-slow``) and in the top level
        (``Weight3ThroughputTest``, ``make test-slow``)
    * - C-4
@@ -476,7 +486,7 @@ code has 66 base entries, and the register map has room for entries 48 to 71.
        existing stages, and both VNU latencies stay at 24 cycles.
      - ``make synth-vnu_dec`` (+1,029.0 ps alone), the layouts of kl_vnu_msg
        and kl_vnu_dec (met at WC and BC, equivalent), and ``make synth`` of
-       the whole top (Measured results in the README)
+       the whole top (document "Klatovy-LDPC", section "Measured results")
    * - C-5
      - Found by the bounded proof of the pass scheduler (two slots, 3 block
        rows). An abort reaches a slot in the cycle before a 16-cycle pass
@@ -506,3 +516,71 @@ code has 66 base entries, and the register map has room for entries 48 to 71.
      - kl_decoder ``mixed_lone_frames`` (``make test-slow``), and the
        top-level ``Weight3DecodeSweepTest``, which decodes w3_mixed_rw12 and
        w3_n384_r13 frames alone (it failed on the old check)
+   * - C-7
+     - Found in a second review of the landed design. Code 2 held w3_c1
+       (CODE_COUNT = 66) and was invalidated. A driver written for release
+       1.0 then programs a 48-entry code with nb = 24 and mb = 4 there and
+       writes no CODE_COUNT. The commit reads 66 entries, 18 of them left over
+       in rows 4 and 5, and refuses the code with ORDER, although the
+       specification said such software need not write CODE_COUNT.
+     - Medium
+     - The code registers keep their values through INVALIDATE, as in the
+       RTL, and the specification now says so. Software that reuses an entry
+       that may have held a code with a nonzero CODE_COUNT writes it.
+     - Top-level ``CodeTableLockTest`` (step "CODE_COUNT on reuse"), model
+       ``test_code_table.py``
+   * - C-8
+     - Same review. A job uses code 3, software writes INVALIDATE and then
+       COMMIT. The specification gave no outcome, since REASON 10 named only a
+       valid code or a running commit. The RTL refuses with REASON 10 while
+       the code is BUSY, but the model accepted the commit.
+     - Medium
+     - The specification locks a code while it is valid or BUSY, for register
+       writes and COMMIT alike, and gives REASON 10 precedence over reasons 1
+       to 9 and for a COMMIT while another code's commit runs. The model's
+       code table counts the jobs on each code and refuses the same way.
+     - Top-level ``CodeTableLockTest`` (steps "Locked while in use" and
+       "REASON 10"), kl_regs ``commit_refused_and_invalidate``, model
+       ``test_code_table.py``
+   * - C-9
+     - Same review. During the commit of w3_c1 software writes a zero
+       coefficient to CODE_ENTRY[65]. The specification ignored such writes
+       only while the code is valid, so read literally the write lands after
+       the check has passed the entry and the code turns valid with a zero
+       coefficient and links computed from the old value.
+     - Medium
+     - The RTL already ignores writes while the code's own commit runs
+       (BUSY). The specification now says so in the lock table.
+     - Top-level ``CodeTableLockTest`` (step "Writes during a commit")
+   * - C-10
+     - Same review. The design document gave the syndrome pass as E/16
+       cycles, where E elsewhere is the number of rate-matched bits, so a
+       reader of w3_c1 with E = 2,304 got 144 cycles and a broken bound. The
+       top-level throughput figures of w3_n192_r12 (2,813) and w3_c1 (7,469)
+       were below the CNP input floor of 2,880 and the decoder core's 7,790.
+       The two decoder slots complete their frames in pairs, so the gaps
+       between completions alternate short and long, and the measured window
+       held nine short gaps and eight long ones.
+     - Low
+     - The design document counts edges (Z/16 cycles per base entry, 66 at
+       most). Both throughput testbenches now measure from the completion at
+       a quarter of the stream to the one at three quarters, an even number
+       of gaps.
+     - Top-level ``ThroughputTest`` and ``Weight3ThroughputTest`` (``make
+       test-slow``): 2,384, 2,960 and 7,896 cycles per frame for n192_r12,
+       w3_n192_r12 and w3_c1, each above its floor. The kl_decoder rate
+       testbench gives the same figures as before within 2 cycles
+   * - C-11
+     - Found by a top-level test written from the specification. w3_n192_r12
+       is valid and a decode of it runs. Software writes INVALIDATE as the
+       read burst with the job's last LLRs returns, so the rate matcher takes
+       the job's code in the same cycle. Its setup check, which required the
+       code to be valid, fired, although the job ran on the old code and
+       matched the model as the specification requires. The fault was in
+       release 1.0 too.
+     - Low
+     - The check takes the code as it was when the job was accepted and
+       checks only its buffer length. It is an assertion, so the synthesized
+       netlist does not change.
+     - Top-level ``Weight3InvalidateDuringLoadTest`` on both simulators
+       (failed before the fix), kl_ratematch unit tests
