@@ -634,12 +634,53 @@ that way.
    * - Weight3ThroughputTest (``make test-slow``)
      - 24 back-to-back frames of w3_n192_r12, and of w3_c1, that run 6
        iterations, with a 200-cycle read latency and no backpressure.
-     - Cycles per frame from the spacing of the last 18 records, printed.
-       No target is given for codes of column weight 3.
+     - Cycles per frame from the completion at a quarter of the stream to
+       the one at three quarters, printed. No target is given for codes of
+       column weight 3.
 
 The release 1.0 RegisterTest also commits every code file, so the new
 refused codes in ``dv/tests/cases/codes`` (bad_column_weight_0 and the
 others) are checked there.
+
+Code table locks
+----------------
+
+CodeTableLockTest (``dv/top/code_table_tests.py``) checks the code table's
+locks, REASON 10 and the reuse of an entry. Each check of a write or commit
+made while a commit or job runs first proves, from CODE_STATUS or the
+completion ring, that it was still running. Expected values come from the job
+model's register map and code table, except for the refusal during another
+code's commit, which the model cannot see because its commits take no time,
+so the test takes REASON 10 from the specification's text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Step
+     - Stimulus
+     - Checked
+   * - Locked while in use
+     - An n192_r12 decode runs all 30 iterations. Its code is invalidated
+       while it decodes, then CODE_DIM is written and COMMIT, and a
+       descriptor on the code is posted. After the job, COMMIT again.
+     - CODE_STATUS reads BUSY with REASON 10 and CODE_DIM keeps its value.
+       The descriptor completes BAD_CODE and the job as the model gives.
+       BUSY then clears and the new COMMIT makes the code valid.
+   * - CODE_COUNT on reuse
+     - An entry that held w3_c1 (CODE_COUNT 66) is invalidated and gets
+       n384_r56 without a CODE_COUNT write, then CODE_COUNT 0.
+     - The first commit is refused with ORDER and CODE_COUNT reads 66. The
+       second is accepted and a frame decodes as the model gives.
+   * - Writes during a commit
+     - While w3_c1's own commit runs, a zero coefficient to CODE_ENTRY[65]
+       and a new CODE_DIM.
+     - The commit ends valid and both registers read their old values.
+   * - REASON 10
+     - COMMIT on a valid code, and COMMIT of an illegal code (Z = 40) while
+       w3_c1's commit runs, then again after it.
+     - REASON 10 with the valid code still valid and decoding, REASON 10 for
+       the illegal code during the other commit, and REASON 1 after it.
 
 Not covered
 -----------
