@@ -34,8 +34,8 @@ feature of release 1.0, the histograms and weight-3 codes, and no known data
 corruption or hang. Every code of release 1.0 decodes and encodes as before,
 to the bit and at the same cycle counts. The whole top meets 450 MHz at the
 slow corner in synthesis, and every unit laid out alone meets every layout
-target (the 12 units that the change touched were laid out again on this
-RTL). The open points are listed under Known issues.
+target (every unit was laid out again on this RTL's package). The open
+points are listed under Known issues.
 
 ## Features
 
@@ -44,7 +44,7 @@ Each feature is shown by the tests named beside it. Unit tests are in
 
 | Feature | Shown by |
 |---|---|
-| Code table of 16 entries (Z of 16, 32, 48 or 64, base matrices up to 12 by 24, N up to 384 symbols, row weights 3 to 12, rates 1/3 to 5/6), checked on commit with a reason for every refusal | kl_regs `commit_every_code`, top `RegisterTest`, `QueueCornerTest` |
+| Code table of 16 entries (Z of 16, 32, 48 or 64, base matrices up to 12 by 24, N up to 384 symbols, row weights 3 to 12, rates 1/3 to 5/6), checked on commit with a reason for every refusal; a valid or BUSY code is locked against register writes and COMMIT | kl_regs `commit_every_code`, `commit_refused_and_invalidate`, top `RegisterTest`, `QueueCornerTest`, `CodeTableLockTest` |
 | Decoding of 6-bit bit LLRs from a descriptor to a completion record, bit-exact with the model | top `DecodeSweepTest`, `AcceptanceTest` (200 frames) |
 | De-rate-matching with puncturing, shortening and repetition | kl_ratematch tests, top `PunctureShortenTest`, `DecodeCornerTest` |
 | Saturating HARQ combining into 32 slots of 2,304 LLRs, serialized per slot | kl_ratematch tests, top `HarqTest`, `RaceCornerTest` |
@@ -58,7 +58,7 @@ Each feature is shown by the tests named beside it. Unit tests are in
 | Register accesses served in the order they were accepted, also while the manager holds R or B | kl_regs `random_access_order`, `write_behind_stalled_read`, `read_behind_stalled_write` |
 | Reset from any random start state, on both simulators | top `RandomStartTest` (seeds 2 to 5), `HistResetTest` |
 | Histograms of decode outcomes per code (bins 1 to 30 for OK by iteration count, bin 31 for DECODE_FAIL), ENABLE, a filter on first transmissions or combined decodes, HIST_CLEAR, read-and-clear, saturating 32-bit counters, zero after reset | kl_hist unit tests and proof `kl_hist_count`, top `HistRegisterTest`, `HistTrafficTest`, `HistControlTest`, `HistClearRaceTest`, `HistReadClearTest`, `HistResetTest`, `HistBackToBackTest`, `HistEventQueueTest`, `HistReadErrorTest` |
-| Codes whose information columns have weight 2 or 3, mixed in one code, up to 72 base entries (CODE_COUNT, entries 48 to 71 at 0x300), with a refusal reason for each bad column; decoded with three message halves and encoded bit-exactly with the model | kl_regs `weight3_commit_and_links`, `weight3_refusals`, `weight3_entry_windows`, kl_vnu weight-3 tests, kl_decoder `test_kl_decoder_w3.py` (in `make test-slow`), kl_enc `mixed_codes_random_stalls`, proofs `kl_layer_sched`, `kl_layer_sched_w3`, top `Weight3DecodeSweepTest`, `Weight3EncodeTest`, `Weight3InterleaveTest`, `Weight3SyndromeGuardTest`, `Weight3HarqAbortTest`, `Weight3RegisterTest`, `Weight3AcceptanceTest` (100 frames) |
+| Codes whose information columns have weight 2 or 3, mixed in one code, up to 72 base entries (CODE_COUNT, entries 48 to 71 at 0x300), with a refusal reason for each bad column; decoded with three message halves and encoded bit-exactly with the model | kl_regs `weight3_commit_and_links`, `weight3_refusals`, `weight3_entry_windows`, kl_vnu weight-3 tests, kl_decoder `test_kl_decoder_w3.py` (in `make test-slow`), kl_enc `mixed_codes_random_stalls`, proofs `kl_layer_sched`, `kl_layer_sched_w3`, top `Weight3DecodeSweepTest`, `Weight3EncodeTest`, `Weight3InterleaveTest`, `Weight3SyndromeGuardTest`, `Weight3HarqAbortTest`, `Weight3RegisterTest`, `Weight3CodeRewriteTest`, `Weight3InvalidateDuringLoadTest`, `Weight3AcceptanceTest` (100 frames) |
 
 The design is described in `doc/design.rst`, the ports, registers and memory
 formats in `doc/interface.rst`, the review findings in
@@ -98,11 +98,15 @@ passes to the tests in `KL_BUILD_DIR`.
 Under `make ci` each test runs once. `dv/ci_targets.txt` gives each test, file
 or folder to `make test` (the simulator) or to `make coverage` (Verilator), and
 a test that is not listed runs in both. The unit testbenches, the model tests
-and the top level with macro models go to `make test`, because a Verilator
-model of a unit costs more to build than the unit's whole run on the simulator.
-The top level with flops goes to `make coverage`, where one Verilator model
-serves every test, along with the few unit runs that the line and branch report
-needs beside it. A developer's `make test` and `make coverage` still run every
+and most of the top level go to `make test`, because a Verilator model of a
+unit costs more to build than the unit's whole run on the simulator, and the
+simulator ran a top-level test in about two thirds of Verilator's CPU time
+(test_decode_sweep, 100 against 159 CPU seconds). `make coverage` builds one
+Verilator model of the top for the twelve top-level tests that the line and
+branch report needs, along with a few unit runs. Together they hit every RTL
+line and branch that every top-level test on Verilator hit in a full `make
+coverage`, which we checked by merging the runs' coverage files (before the
+code-table lock test and two of the weight-3 tests were written). A developer's `make test` and `make coverage` still run every
 test, and `CI_SPLIT=1` gives them the split of `make ci`. Note that a test that
 moves to `make test` leaves the coverage report, so a change to the list is
 checked with `make test CI_SPLIT=1` and then `make coverage CI_SPLIT=1`. Under
@@ -124,19 +128,26 @@ from the start of `make test`.
 | `make accuracy` | the accuracy and HARQ studies on the model |
 
 The CPU time of each target under `make ci` (`CI_SPLIT=1`), user and system
-time of the whole process tree, was measured on this 8-core machine with
-`nproc` parallel jobs and a fresh build folder, with nothing else running,
-except where a row says otherwise.
+time, was measured in one `.ci/run` on a clean clone, on this 8-core machine
+with `nproc` parallel jobs and nothing else running. The test rows are the sums
+over their tests (`KL_TEST_CPU_FILE`), the formal row the sum of the proofs'
+run times, each proof running one engine on one core.
 
 | Make target | CPU time | What it ran |
 |---|---|---|
-| `make lint` | about 1 min | four lint runs |
-| `make test` | 56.2 min measured before the decoder testbench's weight-3 runs, rate figures and full proof-check run (23.6 min together) moved to `make test-slow`, so about 32.6 min | 284 tests on the simulator, now 281 |
-| `make elab` | under 0.1 min | one elaboration |
-| `make coverage` | 62.4 min | 47 tests on Verilator, including the build of their models (8.5 min of it the weight-3 top-level tests) |
-| `make formal` | not measured alone; 13.7 min for the 23 proofs of the last landing, and each of the 3 new ones runs up to five minutes | 26 proofs |
-| `make mutants` | 7.4 min, 2.7 of it on the clean RTL (the runner's own count in `.ci/run`) | 36 rows |
+| `make lint` and `make elab` | about 1 min, not measured alone | four lint runs and one elaboration |
+| `make test` | 47.7 min, 27.2 of it top-level tests | 328 tests on the simulator |
+| `make coverage` | 23.4 min, with the Verilator builds of the top (about 9 min) and of four units | 16 tests on Verilator, and the report |
+| `make formal` | 34.9 min | 26 proofs |
+| `make mutants` | 6.5 min, 2.3 of it on the clean RTL (the runner's own count) | 36 rows |
 | `.ci/run` package install | 0.2 min | pip, with an empty cache |
+| `.ci/run` in all | 113.0 min | the rows above |
+
+After that run the two top-level register tests moved to `make coverage`,
+which brings the branch coverage back to the full suite's 96.2 %. On a build
+folder with the models already built, `make coverage CI_SPLIT=1` then ran 18
+tests, and the two took 118 CPU seconds on Verilator against 53 on the
+simulator, so `.ci/run` now takes about 114 CPU minutes.
 
 The tools that run each step and their versions are listed in
 `tools/README.rst`.
@@ -150,28 +161,28 @@ figures.
 | Result | Target | Measured | Make target |
 |---|---|---|---|
 | Decoder core, n192_r12 at 6 iterations, two frames in flight | 3,600 cycles per frame | 2,352 cycles per frame | `make test-slow` (kl_decoder rate testbench) |
-| Decoder core, n384_r56 (Z = 16, row weight 12) at 6 iterations | none given | 5,728 cycles per frame (CNP input floor 4,608) | `make test-slow` (kl_decoder rate testbench) |
-| Decoder core, w3_n192_r12 (Z = 32, weight-3 information columns, row weight 5) at 6 iterations | none given | 2,926 cycles per frame (CNP input floor 2,880) | `make test-slow` (kl_decoder rate testbench) |
-| Decoder core, w3_c1 (Z = 16, nb = 24, mb = 6, row weight 11, 66 entries) at 6 iterations | none given | 7,790 cycles per frame (CNP input floor 6,336) | `make test-slow` (kl_decoder rate testbench) |
+| Decoder core, n384_r56 (Z = 16, row weight 12) at 6 iterations | none given | 5,729 cycles per frame (CNP input floor 4,608) | `make test-slow` (kl_decoder rate testbench) |
+| Decoder core, w3_n192_r12 (Z = 32, weight-3 information columns, row weight 5) at 6 iterations | none given | 2,925 cycles per frame (CNP input floor 2,880) | `make test-slow` (kl_decoder rate testbench) |
+| Decoder core, w3_c1 (Z = 16, nb = 24, mb = 6, row weight 11, 66 entries) at 6 iterations | none given | 7,792 cycles per frame (CNP input floor 6,336) | `make test-slow` (kl_decoder rate testbench) |
 | CNP input rate for rows of weight 12 | one row every 192 cycles | one every 192 cycles | `make test` (kl_cnp `test_kl_cnp_weight12_every_192`) |
-| Top level, n192_r12 at 6 iterations, back-to-back stream, 200-cycle memory read latency, load and unload overlapped | 3,600 cycles per frame | 2,266 cycles per frame (about 114 Mb/s at 450 MHz), the same as release 1.0 | `make test-slow` (top-level `ThroughputTest`) |
-| Top level, the same stream of w3_n192_r12 and of w3_c1 | none given | 2,813 and 7,469 cycles per frame | `make test-slow` (top-level `Weight3ThroughputTest`) |
+| Top level, n192_r12 at 6 iterations, back-to-back stream, 200-cycle memory read latency, load and unload overlapped | 3,600 cycles per frame | 2,384 cycles per frame (about 109 Mb/s at 450 MHz), measured from the completion at a quarter of the stream to the one at three quarters. The release-1.0 figure of 2,266 came from a window with an odd number of gaps, which the two decoder slots' paired completions made low | `make test-slow` (top-level `ThroughputTest`) |
+| Top level, the same stream of w3_n192_r12 and of w3_c1 | none given | 2,960 and 7,896 cycles per frame (CNP input floors 2,880 and 6,336) | `make test-slow` (top-level `Weight3ThroughputTest`) |
 | Encoder, request to last codeword beat | none given | 84 cycles for w3_n192_r12, 147 for w3_c1 (66 entries), against 129 for the 48-entry n384_r56 | `make test` (kl_enc `encode_cycles`) |
-| Acceptance, 200 frames across the four test codes and four Eb/N0 points each | output bits, iteration counts and syndrome weights equal to the model's | all 200 equal, with the mixed traffic and long histogram traffic runs also equal (the 12 slow top-level tests of release 1.0 and the histograms pass on this RTL) | `make test-slow` (top-level `AcceptanceTest`, `MixedTrafficLongTest`, `HistTrafficLongTest`) |
-| Acceptance of weight-3 codes, 100 frames over w3_n192_r12 and w3_c1 at several Eb/N0 points | output bits, iteration counts and syndrome weights equal to the model's | all 100 equal, on the RTL before the last two RTL changes (the pass scheduler's abort fix and the per-slot entry tables), not run again after them | `make test-slow` (top-level `Weight3AcceptanceTest`) |
+| Acceptance, 200 frames across the four test codes and four Eb/N0 points each | output bits, iteration counts and syndrome weights equal to the model's | all 200 equal, with the mixed traffic and long histogram traffic runs also equal (the 12 slow top-level tests of release 1.0 and the histograms passed on the RTL before the rate matcher's last change, which is in an assertion, and were not run again after it) | `make test-slow` (top-level `AcceptanceTest`, `MixedTrafficLongTest`, `HistTrafficLongTest`) |
+| Acceptance of weight-3 codes, 100 frames over w3_n192_r12 and w3_c1 at several Eb/N0 points | output bits, iteration counts and syndrome weights equal to the model's | all 100 equal (39 OK, 61 DECODE_FAIL) | `make test-slow` (top-level `Weight3AcceptanceTest`) |
 | Fixed-point model against the float FFT-domain sum-product, n192_r12, FER 1e-2, 2,000 frames a point, 30 iterations | within 0.25 dB | 0.148 dB (1.898 against 1.750 dB, offset 3), from a run before the weight-3 change, whose model gives release-1.0 codes the same decisions (model test of the recorded release-1.0 results) | `make accuracy` |
-| The same gap on w3_n192_r12, 400 frames a point (a reduced run) | none given | 0.594 dB at offset 3 (2.369 against 1.774 dB), 0.165 dB at offset 1, 0.302 dB at offset 2 | `make accuracy` (reduced frame counts) |
+| The same gap on w3_n192_r12, 2,000 frames a point, 30 iterations | none given | 0.614 dB at offset 3 (2.357 against 1.743 dB), 0.292 dB at offset 1, 0.378 dB at offset 2 | `make accuracy ACCURACY_ARGS="--frames 1 --ebn0 2.0 --offsets 3 --w3-frames 2000 --w3-ebn0 1.5:2.75:0.25 --w3-offsets 1,2,3"` (the release code cut to one frame, which the script cannot skip) |
 | HARQ, n192_r12, 300 model frames at 1.5 dB per version | combined at least as good as either version | 300 combined, 209 and 215 alone, from a run before the weight-3 change (release-1.0 decisions unchanged, as above) | `make accuracy` |
-| Line and branch coverage of `rtl/`, every test that `make ci` runs, merged | 90 % each | 96.4 % of lines, 96.2 % of branches, no exclusions (under `make ci`, where the unit testbenches run on the simulator only) | `make coverage` in `make ci` |
+| Line and branch coverage of `rtl/`, the tests that `make ci` runs on Verilator, merged | 90 % each | 96.4 % of lines, 96.2 % of branches, no exclusions (under `make ci`, where the unit testbenches and most top-level tests run on the simulator only; the same figures as with every top-level test on Verilator) | `make coverage` in `make ci` |
 | Top-level cover points of `doc/test_plan.rst` | every point hit | 63 of 63 (38 of release 1.0, 21 of the histograms, 4 of weight-3 codes) | `make coverage` in `make ci` |
 | Proofs (formal/README.rst) | every job decided | 26 of 26 pass: 10 unbounded, 16 bounded at 8 to 808 cycles (three of them reach or cover checks), the pass scheduler's at 100, 204 and 232 cycles | `make formal` |
 | Mutants, 36 deliberate one-line test bugs | every row killed or proved equivalent, at most two waived | 28 killed, 7 proved equivalent with eqy from reset, 1 waived (M37, the syndrome guard, see Known issues) | `make mutants` (proofs by `python3 dv/mutants/equiv.py MNN`) |
-| Whole top, worst setup slack at the slow corner, ideal clock | 0 ps or more | +97.0 ps in kl_jobq (1,234,652 cells, 278,915 registers, 630 macros, 253,981 um²), no endpoint below zero; against release 1.0 with the histograms, 10.8 % more cells, 9.3 % more registers, 147 more macros (the message half C and the code table's entries 48 to 71) and 12.9 % more area; the changed units' least margins are kl_layer_back +175.8 ps and kl_enc +161.7 ps | `make synth` (run by `make gate-sim`) |
+| Whole top, worst setup slack at the slow corner, ideal clock | 0 ps or more | +97.0 ps in kl_jobq (1,234,652 cells, 278,915 registers, 630 macros, 253,981 um²), no endpoint below zero; against release 1.0 with the histograms, 10.8 % more cells, 9.3 % more registers, 147 more macros (the message half C and the code table's entries 48 to 71) and 12.9 % more area; the changed units' least margins are kl_layer_back +175.8 ps and kl_enc +161.7 ps | `make synth` (run by `make gate-sim`), on the RTL before the last change of kl_ratematch_softbuf, which is in an assertion that synthesis does not read |
 | Units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | every unit met. Of the units changed for weight-3 codes: kl_layer_sched +210, kl_layer_back +330, kl_layer_front +419, kl_regs +514, kl_vnu_msg +939.1, kl_vnu_dec +1,029.0 and kl_enc +226.6 ps; the unchanged units as in release 1.0 (kl_dma +36.0 ps the least) | `make synth-<unit>` (run by `make pnr`) |
-| Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | 21 units: the 12 whose RTL or file list changed for weight-3 codes laid out again on this RTL (kl_regs, kl_enc, kl_ratematch, kl_vnu_msg, kl_vnu_dec and the seven kl_layer units), the other 9 from release 1.0; every net routed, no DRC violation, delays on every port and no negative slack in all; the least margins +220.3 ps setup at WC (kl_layer_jobs) and +4.2 ps hold at BC (kl_dma, release 1.0), of the new layouts +7.3 ps hold at BC (kl_vnu_msg); kl_layer_mem 363,553 routed cells, +296.7 and +11.3 ps. kl_layer_front, kl_layer_back and kl_layer_mem needed a lower utilization (and kl_layer_mem a wider macro halo) to place their pins and route, each with its reason in syn/config.mk | `make pnr PNR_UNIT=<unit>`, `make pnr-report` (exit 0 over the 12 new layouts; over all 21 it flags the 9 old ones as made from the package of release 1.0) |
-| Routed netlists against their RTL | equivalent | all 21 equivalent (12 on this RTL) | `make pnr-equiv PNR_UNIT=<unit>`, `make pnr-report` |
-| Synthesized top in the simulator: one n192_r12 decode and one w3_n192_r12 decode, and reset from X | decodes equal to the model, every control output known after reset | both pass on the netlist of this RTL (the two decodes in 59 minutes on a loaded machine, 11 control outputs known for 48 cycles after reset) | `make gate-sim`, `make gate-reset` |
-| `.ci/run` on a clean clone with an empty HOME | about an hour on 2 cores, under about 100 CPU minutes | exit 0 in 54 minutes on this 8-core machine while layouts, gate-level runs and slow tests loaded it (load about 15), 184 minutes of CPU time (user and system of every child), before the three decoder runs moved to `make test-slow`; by the unloaded figures above about 128 CPU minutes, so about 64 minutes on 2 cores by estimate (not run on 2 cores). Over the aim, see Known issues | `.ci/run` |
+| Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | 21 units, all laid out on the package of this RTL: the 12 whose RTL or file list changed for weight-3 codes (kl_regs, kl_enc, kl_ratematch, kl_vnu_msg, kl_vnu_dec and the seven kl_layer units), the other 9 again with the same figures as in release 1.0, and kl_ratematch once more after an assertion-only change, with the same figures; every net routed, no DRC violation, delays on every port and no negative slack in all; the least margins +220.3 ps setup at WC (kl_layer_jobs) and +4.2 ps hold at BC (kl_dma), of the new layouts +7.3 ps hold at BC (kl_vnu_msg); kl_layer_mem 363,553 routed cells, +296.7 and +11.3 ps. kl_layer_front, kl_layer_back and kl_layer_mem needed a lower utilization (and kl_layer_mem a wider macro halo) to place their pins and route, each with its reason in syn/config.mk | `make pnr PNR_UNIT=<unit>`, `make pnr-report` (exit 0 over each set of units in the build folder where it was laid out; not run over all 21 in one folder) |
+| Routed netlists against their RTL | equivalent | all 21 equivalent | `make pnr-equiv PNR_UNIT=<unit>`, `make pnr-report` |
+| Synthesized top in the simulator: one n192_r12 decode and one w3_n192_r12 decode, and reset from X | decodes equal to the model, every control output known after reset | both pass on the netlist of that synthesis (the two decodes in 59 minutes on a loaded machine, 11 control outputs known for 48 cycles after reset) | `make gate-sim`, `make gate-reset` |
+| `.ci/run` on a clean clone with an empty HOME | about an hour on 2 cores, under about 100 CPU minutes | exit 0 in 1,547 s on this 8-core machine with nothing else running, 113.0 CPU minutes (user and system of every child); about 114 after the two register tests moved to Verilator (above). Over the aim, see Known issues. Not run on 2 cores | `.ci/run` |
 
 ## Known issues
 
@@ -230,29 +241,25 @@ figures.
   message read saw is checked word by word in the simulator only
   (formal/README.rst).
 - On w3_n192_r12 the fixed-point model at the reset CNP_OFFSET of 3 is
-  0.594 dB from the float reference at FER 1e-2, and 0.165 dB at offset 1, from
-  a reduced run of 400 frames a point (`make accuracy` with reduced counts;
-  about four frame errors a point at FER 1e-2, so the ranking of offsets is
-  rough). CNP_OFFSET is one register for every code, so software that mixes
-  weight-2 and weight-3 codes must choose one offset for both. No target is
-  set for weight-3 codes.
+  0.614 dB from the float reference at FER 1e-2, 0.378 dB at offset 2 and
+  0.292 dB at offset 1 (2,000 frames a point, `make accuracy`, arguments in
+  Measured results). Each crossing rests on 2 to 6 frame errors at the point
+  above it, so it is uncertain by some hundredths of a dB. CNP_OFFSET is one
+  register for every code, so software that mixes weight-2 and weight-3 codes
+  must choose one offset for both. No target is set for weight-3 codes.
 - The weight-3 codes decode at Z = 16 well above their CNP input floor
-  (w3_c1 7,790 cycles per frame against 6,336 in the decoder testbench),
+  (w3_c1 7,792 cycles per frame against 6,336 in the decoder testbench),
   because the waits between a VN's three layers are not hidden behind the
   other decoder slot. No target is set for them.
-- The CPU time of `.ci/run` is over the aim of about 100 minutes: about 128
-  CPU minutes by the unloaded figures of each target (184 measured on a
-  loaded machine). `make coverage` grew from 22.3 to 62.4 CPU minutes, of
-  which only 8.5 are the new weight-3 tests, so the release-1.0 top-level
-  tests run much longer on Verilator than in the last landing's measurement.
-  The cause was not found. The three longest decoder testbench runs moved to
-  `make test-slow`, and nothing else was cut.
-- `make pnr-report` over all 21 units in one build folder flags the 9 units
-  that were not laid out again (kl_ecn, kl_perm, kl_intrinsic, kl_unload,
-  kl_jobq, kl_dma, kl_cnp_proc, kl_cnp_sched and kl_hist), because their
-  layouts record the shared package of release 1.0 as an input. Their RTL
-  did not change, and they use none of the package's changed parts, but they
-  were not laid out again on this RTL (about 1 to 1.5 hours on 2 cores).
+- The CPU time of `.ci/run` is over the aim of about 100 minutes: 113.0 CPU
+  minutes measured, about 114 with the last change of the split, after two
+  attempts to cut it. The first moved the three longest decoder testbench runs
+  to `make test-slow`. The second runs most top-level tests on the simulator,
+  which needs less CPU time for them than Verilator, and keeps on Verilator the
+  twelve that give the same line and branch coverage. The rest is `make test`
+  (47.7 minutes), the proofs (34.9) and the Verilator runs with their builds
+  (about 25). No test or proof was dropped or shortened. The wall time is
+  within the hour: 1,547 s on 8 cores here.
 - The new layouts have thin hold margins at BC in kl_vnu_msg (+7.3 ps),
   kl_vnu_dec (+7.9 ps), kl_enc (+10.5 ps), kl_layer_back (+10.8 ps) and
   kl_layer_mem (+11.3 ps, +27.9 ps in release 1.0), and synthesis's estimate
