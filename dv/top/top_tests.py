@@ -34,6 +34,16 @@ STATUS_HIST_BUSY = 0x2
 CLEAN_EBN0 = 5.0
 
 
+def codeword_from_bits(code, info, rv, bits):
+    """The codeword whose rate-matched bits were sent; the punctured symbols are never sent, so
+    they come from the information."""
+    word_bits = np.zeros(6 * code.n, dtype=np.int64)
+    word_bits[ratematch.buffer_bits(code)[ratematch.positions(code, rv, len(bits))]] = bits
+    word = ratematch.bits_to_symbols(word_bits)
+    word[: code.punct] = info[: code.punct]
+    return word
+
+
 class KlBaseTest(uvm_test):
     """Resets the block, sets up rings and codes, runs body() and waits for every completion."""
 
@@ -214,11 +224,7 @@ class KlBaseTest(uvm_test):
             data = bytes(self.env.memory.read(desc.out_addr, ratematch.packed_length(desc.e_bits)))
             bits = ratematch.unpack_bits(data, desc.e_bits)
 
-            # the punctured symbols are never sent, so they come from the information
-            word_bits = np.zeros(6 * code.n, dtype=np.int64)
-            word_bits[ratematch.buffer_bits(code)[ratematch.positions(code, desc.rv, len(bits))]] = bits
-            word = ratematch.bits_to_symbols(word_bits)
-            word[: code.punct] = info[: code.punct]
+            word = codeword_from_bits(code, info, desc.rv, bits)
             assert not np.any(syndrome(code, word)), f"{code.name} rv {desc.rv}: sent bits are not a codeword"
 
             llrs = llr_bytes(noise_free_llrs(bits), self.rng)
@@ -436,7 +442,6 @@ class EncodeTest(KlBaseTest):
     code_names = tuple(CODE_NAMES)
 
     async def body(self):
-        env = self.env
         jobs = []
         for name in self.code_names:
             code = codes.load(name)
@@ -444,38 +449,9 @@ class EncodeTest(KlBaseTest):
                 info = self.rng.integers(0, 64, size=code.info_symbols)
                 e_bits = code.buf_len + int(self.rng.integers(0, 200)) if rv != 3 else int(self.rng.integers(1, code.buf_len))
                 desc, canary = self.encode_descriptor(code, info, rv, e_bits)
-                jobs += [(name, info, job_item) for job_item in await self.post(rv, [(desc, canary)])]
+                jobs += [(info, job_item) for job_item in await self.post(rv, [(desc, canary)])]
         await self.wait_for_completions()
-
-        decodes = []
-        for name, info, item in jobs:
-            desc = item.submission.descriptor
-            code = item.code
-            if desc.e_bits < code.buf_len:
-                continue
-            data = bytes(env.memory.read(desc.out_addr, ratematch.packed_length(desc.e_bits)))
-            bits = ratematch.unpack_bits(data, desc.e_bits)
-            word = self.codeword_from_bits(code, info, desc.rv, bits)
-            assert not np.any(syndrome(code, word)), f"{name} rv {desc.rv}: sent bits are not a codeword"
-            llrs = llr_bytes(noise_free_llrs(bits), self.rng)
-            decodes.append((name, self.decode_descriptor(code, llrs, rv=desc.rv, slot=len(decodes) % 32)))
-        posted = []
-        for name, item in decodes:
-            posted += await self.post(len(posted) % 4, [item])
-        await self.wait_for_completions()
-        for item in posted:
-            result = item.results[0]
-            assert result.record.status == job.OK and result.record.iterations == 1, (
-                f"model needs {result.record.iterations} iterations for a noise-free {item.code.name} codeword")
-
-    @staticmethod
-    def codeword_from_bits(code, info, rv, bits):
-        position = ratematch.positions(code, rv, len(bits))
-        word_bits = np.zeros(6 * code.n, dtype=np.int64)
-        word_bits[ratematch.buffer_bits(code)[position]] = bits
-        word = ratematch.bits_to_symbols(word_bits)
-        word[: code.punct] = info[: code.punct]
-        return word
+        await self.decode_sent_codewords(jobs)
 
 
 @pyuvm.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
