@@ -1,42 +1,12 @@
 """Top-level tests of klatovy_ldpc, run on the simulator (or Verilator with KL_SIM=verilator)."""
 
-import json
-import os
-from pathlib import Path
-
 import pytest
 
-import kl_sim
-
-HERE = Path(__file__).resolve().parent
-REPO = HERE.parent.parent
-BUILD = REPO / os.environ.get("KL_BUILD_DIR", "build") / "top"
-TOPLEVEL = "klatovy_ldpc"
-SOURCES = ["rtl/klatovy_ldpc.f"]
+import top_run
 
 
-# cocotb rewrites asserts in every imported module by default, which breaks galois's compiled code
-REWRITE = {"COCOTB_REWRITE_ASSERTION_FILES": "top_tests.py env.py sequences.py axi_checker.py"}
-
-
-def run(testcase, seed=1, timeout_s=1200, extra_env=None):
-    try:
-        return kl_sim.run_cocotb(
-            TOPLEVEL, SOURCES, "top_tests", HERE, BUILD / testcase, seed=seed,
-            testcase=testcase, timeout_s=timeout_s, extra_env={**REWRITE, **(extra_env or {})},
-        )
-    finally:
-        print_cover(BUILD / testcase)
-
-
-def print_cover(folder):
-    files = sorted(folder.glob("*/cover.json"), key=lambda path: path.stat().st_mtime)
-    if not files:
-        print(f"no cover points written under {folder}")
-        return
-    counts = json.loads(files[-1].read_text())
-    hit = {name: count for name, count in counts.items() if count}
-    print(f"cover points hit in {files[-1]}: " + ", ".join(f"{name} {count}" for name, count in hit.items()))
+def run(testcase, timeout_s=1200, extra_env=None):
+    return top_run.run("top_tests", testcase, timeout_s=timeout_s, extra_env=extra_env)
 
 
 pytestmark = pytest.mark.top
@@ -108,7 +78,7 @@ def test_reset_in_traffic():
 
 @pytest.mark.slow
 def test_throughput():
-    figure = BUILD / "ThroughputTest" / "throughput.txt"
+    figure = top_run.BUILD / "ThroughputTest" / "throughput.txt"
     try:
         run("ThroughputTest", timeout_s=3600, extra_env={"KL_THROUGHPUT_FILE": str(figure)})
     finally:

@@ -1,29 +1,15 @@
 """Top-level tests of the decode-outcome histograms."""
 
-import os
-from pathlib import Path
-
 import pytest
 
-import kl_sim
-
-HERE = Path(__file__).resolve().parent
-REPO = HERE.parent.parent
-BUILD = REPO / os.environ.get("KL_BUILD_DIR", "build") / "top"
-SOURCES = ["rtl/klatovy_ldpc.f"]
-
-# cocotb rewrites asserts in every imported module by default, which breaks galois's compiled code
-REWRITE = {"COCOTB_REWRITE_ASSERTION_FILES": "hist_tests.py top_tests.py env.py sequences.py axi_checker.py"}
-
-pytestmark = pytest.mark.top
+import top_run
 
 
 def run(testcase, seed=1, timeout_s=1200):
-    folder = testcase if seed == 1 else f"{testcase}_seed{seed}"
-    return kl_sim.run_cocotb(
-        "klatovy_ldpc", SOURCES, "hist_tests", HERE, BUILD / folder, seed=seed,
-        testcase=testcase, timeout_s=timeout_s, extra_env=REWRITE,
-    )
+    return top_run.run("hist_tests", testcase, seed=seed, timeout_s=timeout_s)
+
+
+pytestmark = pytest.mark.top
 
 
 def test_hist_registers():

@@ -1,28 +1,21 @@
 """Top-level tests again with the ASAP7 macro models in place of the large flop arrays."""
 
-import os
-from pathlib import Path
-
 import pytest
 
-import kl_sim
+import top_run
 
-HERE = Path(__file__).resolve().parent
-REPO = HERE.parent.parent
-BUILD = REPO / os.environ.get("KL_BUILD_DIR", "build") / "top" / "macros"
-SOURCES = ["rtl/klatovy_ldpc.f", "rtl/ram_models.f"]
 
-# cocotb rewrites asserts in every imported module by default, which breaks galois's compiled code
-REWRITE = {"COCOTB_REWRITE_ASSERTION_FILES": "top_tests.py env.py sequences.py axi_checker.py"}
+MACRO_SOURCES = top_run.SOURCES + ["rtl/ram_models.f"]
+MACRO_BUILD = top_run.BUILD / "macros"
+
+
+def run(testcase):
+    return top_run.run(
+        "top_tests", testcase, sources=MACRO_SOURCES, build=MACRO_BUILD, defines={"KL_ASAP7_MACROS": None}
+    )
+
 
 pytestmark = pytest.mark.top
-
-
-def run(testcase, seed=1, timeout_s=1200):
-    return kl_sim.run_cocotb(
-        "klatovy_ldpc", SOURCES, "top_tests", HERE, BUILD / testcase, seed=seed,
-        defines={"KL_ASAP7_MACROS": None}, testcase=testcase, timeout_s=timeout_s, extra_env=REWRITE,
-    )
 
 
 def test_decode_sweep_macros():

@@ -1,33 +1,20 @@
 """Release tests of klatovy_ldpc: races at the ports and randomized mixed traffic."""
 
 import os
-from pathlib import Path
 
 import pytest
 
-import kl_sim
+import top_run
 
-HERE = Path(__file__).resolve().parent
-REPO = HERE.parent.parent
-BUILD = REPO / os.environ.get("KL_BUILD_DIR", "build") / "top"
-SOURCES = ["rtl/klatovy_ldpc.f"]
+
 SEED = int(os.environ.get("KL_SEED", "1"))
-
-# cocotb rewrites asserts in every imported module by default, which breaks galois's compiled code
-REWRITE = {"COCOTB_REWRITE_ASSERTION_FILES": "release_tests.py top_tests.py env.py sequences.py axi_checker.py"}
-# unbuffered output keeps the log of a long run readable while it runs
-UNBUFFERED = {"PYTHONUNBUFFERED": "1"}
-
-pytestmark = pytest.mark.top
 
 
 def run(testcase, timeout_s=1200, seed=None):
-    seed = SEED if seed is None else seed
-    folder = testcase if seed == 1 else f"{testcase}_seed{seed}"
-    return kl_sim.run_cocotb(
-        "klatovy_ldpc", SOURCES, "release_tests", HERE, BUILD / folder, seed=seed,
-        testcase=testcase, timeout_s=timeout_s, extra_env={**REWRITE, **UNBUFFERED},
-    )
+    return top_run.run("release_tests", testcase, seed=SEED if seed is None else seed, timeout_s=timeout_s)
+
+
+pytestmark = pytest.mark.top
 
 
 def test_abort_races_completion():

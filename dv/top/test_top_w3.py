@@ -1,29 +1,15 @@
 """Top-level tests of codes with column weight 3."""
 
-import os
-from pathlib import Path
-
 import pytest
 
-import kl_sim
-
-HERE = Path(__file__).resolve().parent
-REPO = HERE.parent.parent
-BUILD = REPO / os.environ.get("KL_BUILD_DIR", "build") / "top"
-SOURCES = ["rtl/klatovy_ldpc.f"]
-
-# cocotb rewrites asserts in every imported module by default, which breaks galois's compiled code
-REWRITE = {"COCOTB_REWRITE_ASSERTION_FILES": "w3_tests.py top_tests.py env.py sequences.py axi_checker.py"}
-UNBUFFERED = {"PYTHONUNBUFFERED": "1"}
-
-pytestmark = pytest.mark.top
+import top_run
 
 
 def run(testcase, folder=None, timeout_s=1200, extra_env=None):
-    return kl_sim.run_cocotb(
-        "klatovy_ldpc", SOURCES, "w3_tests", HERE, BUILD / (folder or testcase), seed=1,
-        testcase=testcase, timeout_s=timeout_s, extra_env={**REWRITE, **UNBUFFERED, **(extra_env or {})},
-    )
+    return top_run.run("w3_tests", testcase, folder=folder, timeout_s=timeout_s, extra_env=extra_env)
+
+
+pytestmark = pytest.mark.top
 
 
 def test_w3_registers():
@@ -67,7 +53,7 @@ def test_w3_acceptance_100_frames():
 @pytest.mark.parametrize("code", ["w3_n192_r12", "w3_c1"])
 def test_w3_throughput(code):
     folder = f"Weight3ThroughputTest_{code}"
-    figure = BUILD / folder / "throughput.txt"
+    figure = top_run.BUILD / folder / "throughput.txt"
     try:
         run("Weight3ThroughputTest", folder, timeout_s=3600,
             extra_env={"KL_THROUGHPUT_FILE": str(figure), "KL_W3_THROUGHPUT_CODE": code})
