@@ -201,7 +201,7 @@ filled with the lowest unused symbols in ascending order at the missing cost
 Check node
 ~~~~~~~~~~
 
-A row of degree dc (3 to 12) has permuted input messages ``m_0 .. m_(dc-1)`` in
+A row of degree dc (3 to 12) of a code committed with the EMS check node has permuted input messages ``m_0 .. m_(dc-1)`` in
 the order of the row's entries. The check node computes 3(dc-2) ECNs forward
 and backward, writing ``ECN(U, V)`` with U the first operand:
 
@@ -215,6 +215,70 @@ and backward, writing ``ECN(U, V)`` with U the first operand:
 edge of entry k. Its found count is the ECN's, so a symbol that the truncated
 inputs could not reach gets the missing cost. This is our answer to the empty
 configuration set of the reference document's section 2.4.
+
+Trellis-EMS check node
+~~~~~~~~~~~~~~~~~~~~~~
+
+A code can instead be committed with the trellis-EMS (T-EMS) check node
+(interface specification, register ``CODE_CNP``), which takes rows of degree 3
+to 24. It works in the deviation space of Li, Gunnam and Declercq, "Trellis
+based Extended Min-Sum for decoding nonbinary LDPC codes". It searches the
+configurations with at most two deviations from the most reliable symbol of
+each edge and keeps three minima per deviation. Every input of a row has 16
+real entries, because the variable-to-check message always has F = 16.
+
+In this section a cost is 8 bits and every sum saturates at 255. An absent
+value compares above every cost, and a sum with an absent term is absent. Edges
+are numbered j = 0 to dc-1 in the order of the row's entries.
+
+1. ``z_j = m_j[0].sym`` and ``beta`` is the XOR of all z_j. Entry k = 1 to 15
+   of ``m_j`` is the deviation ``eta = m_j[k].sym XOR z_j`` (never 0) of edge j
+   at cost ``m_j[k].cost``. An edge has at most one deviation of each eta.
+2. For every eta from 1 to 63 the three cheapest deviations over all edges are
+   kept as ``(c1, e1)``, ``(c2, e2)``, ``(c3, e3)``, cost and edge, ordered by
+   cost and then by edge, both ascending. Each comes from a different edge.
+   Any of them may be absent.
+3. A pair is an unordered ``{a, b}`` of deviations with ``a XOR b = eta`` and
+   ``a < b``, taken on two different edges. Given two lists of deviations, each
+   in the order of step 2, the pair is priced as follows, with ``x1, x2`` the
+   first two entries of the list of a and ``y1, y2`` those of b.
+
+   * If ``x1`` and ``y1`` are on different edges, the price is ``x1 + y1`` on
+     the path ``{edge(x1), edge(y1)}``.
+   * Otherwise it is the cheaper of ``x1 + y2`` and ``x2 + y1``, and on equal
+     costs ``x1 + y2``. The path is the two edges of the sum that was taken.
+
+   ``Q(eta)`` is the cheapest of the single deviation ``c1`` (path ``{e1}``)
+   and every pair of eta, each pair priced from the lists of step 2. It is
+   ordered by cost, then a single before a pair, then the lower a. ``R(eta)``
+   is the cheapest pair of eta priced from the same lists with every deviation
+   of edge e1 removed first (no removal when c1 is absent), ordered by cost and
+   then by the lower a. Either may be absent. R is exact with three minima,
+   because at most one entry of each list is removed.
+4. The output of edge i gives ``eta = 0`` the cost 0. For eta from 1 to 63 it
+   gives ``Q(eta)`` when i is not on Q's path. Otherwise it gives the cheaper
+   of the best single deviation from another edge (c1 when e1 is not i, else
+   c2) and ``R(eta)`` if i is not on R's path. The symbol is
+   ``beta XOR z_i XOR eta``. A deviation that edge i cannot reach this way gets
+   255.
+5. The 64 (symbol, cost) candidates of edge i are sorted by cost and then by
+   symbol, both ascending, and the first 16 are the output, with F = 16.
+
+Step 4 is exact for every edge off Q's path and for edge e1, so a weak edge
+such as a punctured VN's flat message (usually e1 of nearly every eta) gets
+the exact cost. For the second edge of a pair path it never gives less than the
+exact cost of the two-deviation set, and this is the only approximation. Every
+other edge offers 15 deviations, all reachable, so at least 16 candidates have
+a real cost.
+
+For example, take dc = 3 with edge 0 flat (16 entries at cost 0, deviations 1
+to 15 at cost 0), edge 1 offering deviations 1 at cost 2 and 2 at cost 4, and
+edge 2 offering 1 at cost 3 and 3 at cost 1, and every other deviation of
+edges 1 and 2 at cost 10 or more. For eta = 2 the minima are
+``(0, 0), (4, 1)``, Q(2) is the single 0 on path {0}, and R(2) avoids edge 0,
+so it is the pair {1, 3} priced ``2 + 1 = 3`` on path {1, 2}. Edge 0 is on Q's
+path and gets ``min(c2, R) = min(4, 3) = 3``, which is exact. Edges 1 and 2
+get Q(2) = 0.
 
 Decision
 ~~~~~~~~

@@ -88,7 +88,7 @@ what was written unless a note says otherwise.
 =========  ===============  ====  =======================  ===================================================
 Offset     Name             Type  Reset                    Fields
 =========  ===============  ====  =======================  ===================================================
-0x000      ID               RO    0x4B4C0102               [31:16] 0x4B4C, [15:8] major 1, [7:0] minor 2
+0x000      ID               RO    0x4B4C0103               [31:16] 0x4B4C, [15:8] major 1, [7:0] minor 3
 0x004      STATUS           RO    0x00000003               [0] IDLE, [1] HIST_BUSY
 0x008      DEF_ITER         RW    10                       [4:0] default iteration limit
 0x00C      CNP_OFFSET       RW    see below                [7:0] offset of the missing cost
@@ -110,6 +110,7 @@ Offset     Name             Type  Reset                    Fields
 0x054      CODE_CTRL        WO    --                       [0] COMMIT, [1] INVALIDATE
 0x058      CODE_STATUS      RO    0                        [0] VALID, [1] BUSY, [7:4] REASON
 0x05C      CODE_COUNT       RW    0                        [6:0] number of base entries, 0 for 2 nb
+0x060      CODE_CNP         RW    0                        [0] KIND, [8] OFFSET_EN, [23:16] OFFSET
 0x100+4e   CODE_ENTRY[e]    RW    0                        [3:0] row, [12:8] column, [21:16] shift,
                                                            [29:24] coefficient (e = 0 to 47)
 0x200+32r  RING_BASE_LO[r]  RW    0                        [31:5] ring base address bits 31:5
@@ -211,10 +212,29 @@ without CODE_COUNT over one with CODE_COUNT = 66 and mb = 6, is checked with
 66 entries, and the commit refuses it with ORDER because entries 48 to 65 are
 left over in rows 4 and 5.
 
+CODE_CNP chooses the check node of the code's decodes. KIND 0 is the EMS
+check node of release 1.0, for rows of weight 3 to 12, and KIND 1 is the
+trellis-EMS (T-EMS) check node, for rows of weight 3 to 24 (design document,
+section "Trellis-EMS check node"). With OFFSET_EN set, OFFSET replaces
+CNP_OFFSET as the offset of every decode of the code, whatever its kind. The
+offset is taken when the descriptor is read, as CNP_OFFSET is. After reset
+CODE_CNP is 0, so software of the earlier releases gets EMS with CNP_OFFSET.
+CODE_CNP keeps its value through INVALIDATE and is locked like the other code
+registers, so software that reuses an entry writes it along with CODE_COUNT.
+Encode jobs ignore CODE_CNP.
+
+A legal code has at most 24 entries in a row, since no column has two in one
+block row and nb is at most 24. With N <= 384, a rate of at most 5/6 and the
+dual-diagonal parity part, the heaviest legal row has weight 22 (Z = 16,
+nb = 24, mb = 4), and every row above 12 belongs to a code with Z = 16.
+For example, t_n384_r56_w3 (Z = 16, nb = 24, mb = 4, every information column
+of weight 3) has 68 entries and four rows of weight 17, so it must be
+committed with KIND 1. Committed with KIND 0 it is refused with CHECK_NODE.
+
 The commit runs a sequential check of the code and sets CODE_STATUS.BUSY
 while it runs (at most a few hundred cycles). It then either marks the code
 valid with REASON 0 or leaves it invalid with the lowest-numbered failing
-reason of 1 to 9 below. The commit also computes the encoder's row weights and
+reason of 1 to 9 and 11 below. The commit also computes the encoder's row weights and
 closing value (design document, section "Codes") and, for every entry, which
 message half it uses and the block rows of the other entries in its column
 (design document, section "Lanes and memories").
@@ -230,7 +250,7 @@ Reason  Name           Refused when
 3       SAME_ROW       two entries of one column share a block row
 4       COLUMN_WEIGHT  an information column has fewer than 2 or more than 3
                        entries
-5       ROW_WEIGHT     a row weight is outside 3 to 12
+5       ROW_WEIGHT     a row weight is outside 3 to 24
 6       ENTRY          a coefficient is 0 or a shift is >= Z
 7       PARITY         a parity column does not have exactly its two entries of
                        the block dual-diagonal pattern with wrap, or a parity
@@ -239,10 +259,14 @@ Reason  Name           Refused when
 9       RATE_MATCH     P + S >= K, or some k0[r] >= L
 10      BUSY           COMMIT was written while the code is valid or BUSY, or
                        while the commit of another code runs
+11      CHECK_NODE     CODE_CNP.KIND is 0 (EMS) and a row weight is above 12
 ======  =============  =========================================================
 
 Note that a parity column of weight 1 or 3 is refused with PARITY, not
-COLUMN_WEIGHT, and an empty information column with COLUMN_WEIGHT.
+COLUMN_WEIGHT, and an empty information column with COLUMN_WEIGHT. A row of
+weight 13 to 24 in an EMS code is refused with CHECK_NODE, where release 1.0
+gave ROW_WEIGHT. A row of weight 1 or 2 gives ROW_WEIGHT for either kind, and
+a row of 25 or more cannot pass DIMENSIONS and SAME_ROW.
 
 The selected code is locked while it is valid or CODE_STATUS.BUSY is set. BUSY
 is set while the code's own commit runs and, after INVALIDATE, while a job in
@@ -262,7 +286,7 @@ Invalidated, still used by a job    0      1     ignored          refused
 
 A refused COMMIT checks nothing. It sets REASON to 10 and leaves CODE_VALID
 and every other field of the code as they were, so a valid code stays valid
-and REASON 10 takes precedence over reasons 1 to 9. The block checks one code
+and REASON 10 takes precedence over reasons 1 to 9 and 11. The block checks one code
 at a time, so a COMMIT of any code is refused in the same way while the commit
 of another code runs.
 
@@ -270,6 +294,10 @@ CODE_CTRL.INVALIDATE clears CODE_VALID at once, so descriptors read after the
 write complete with BAD_CODE. Jobs that read their descriptors before it finish
 on the old code, and the entry stays BUSY until the last of them has left the
 block. The code can be rewritten once BUSY has cleared.
+
+An INVALIDATE written while the selected code's own commit runs is ignored.
+The commit still ends with VALID and REASON as its check decides, and software
+that wants the code invalid writes INVALIDATE again once BUSY has cleared.
 
 Histograms
 ~~~~~~~~~~

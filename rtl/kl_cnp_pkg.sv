@@ -9,8 +9,8 @@ package kl_cnp_pkg;
   localparam int unsigned STORE_SLOTS = 1 << STORE_BITS;
 
   // Row store RAMs. The backward RAM holds m_1 to m_(dc-2), the merge RAM holds f_0 to f_(dc-3).
-  localparam int unsigned BWD_SLOTS = MAX_RW - 2;
-  localparam int unsigned MERGE_SLOTS = MAX_RW - 2;
+  localparam int unsigned BWD_SLOTS = EMS_MAX_RW - 2;
+  localparam int unsigned MERGE_SLOTS = EMS_MAX_RW - 2;
   localparam int unsigned BWD_WORDS = ROW_STORES * BWD_SLOTS;
   localparam int unsigned MERGE_WORDS = ROW_STORES * MERGE_SLOTS;
   localparam int unsigned BWD_ADDR_BITS = $clog2(BWD_WORDS);

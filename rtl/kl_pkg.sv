@@ -17,6 +17,7 @@ package kl_pkg;
     int unsigned max_col_weight;
     int unsigned min_row_weight;
     int unsigned max_row_weight;
+    int unsigned ems_max_row_weight;
     int unsigned codes;
     int unsigned harq_slots;
     int unsigned max_iter;
@@ -24,6 +25,7 @@ package kl_pkg;
     int unsigned llr_contexts;
     int unsigned dec_slots;
     int unsigned row_stores;
+    int unsigned tems_out_delay;
     int unsigned n_op;
     int unsigned ecn_cycles;
     int unsigned max_e;
@@ -52,7 +54,8 @@ package kl_pkg;
     max_n:          384,
     max_col_weight: 3,
     min_row_weight: 3,
-    max_row_weight: 12,
+    max_row_weight: 24,
+    ems_max_row_weight: 12,
     codes:          16,
     harq_slots:     32,
     max_iter:       30,
@@ -60,6 +63,7 @@ package kl_pkg;
     llr_contexts:   3,
     dec_slots:      2,
     row_stores:     3,
+    tems_out_delay: 96,
     n_op:           16,
     ecn_cycles:     19,
     max_e:          9216,
@@ -94,6 +98,7 @@ package kl_pkg;
   localparam int unsigned MAX_COL_WEIGHT = KL_CFG.max_col_weight;
   localparam int unsigned MAX_ENTRIES = MAX_COL_WEIGHT * MAX_NB;
   localparam int unsigned MAX_RW = KL_CFG.max_row_weight;
+  localparam int unsigned EMS_MAX_RW = KL_CFG.ems_max_row_weight;
   localparam int unsigned CODES = KL_CFG.codes;
   localparam int unsigned HARQ_SLOTS = KL_CFG.harq_slots;
   localparam int unsigned MAX_BUF_LEN = GF_BITS * MAX_N;
@@ -173,6 +178,12 @@ package kl_pkg;
   typedef kl_pair_t [LANES-1:0] kl_lane_pairs_t;
   typedef kl_cost_t [LANES-1:0][3:0] kl_lane_costs_t;
 
+  // Check-node kind of a code, EMS after reset
+  typedef enum logic {
+    KL_CNP_EMS  = 1'b0,
+    KL_CNP_TEMS = 1'b1
+  } kl_cnp_kind_t;
+
   // Code table
   typedef struct packed {
     logic [ROW_BITS-1:0]   row;
@@ -210,6 +221,9 @@ package kl_pkg;
     logic [MAX_MB-1:0][RW_BITS-1:0]       row_weight;
     logic [MAX_MB-1:0][GF_BITS-1:0]       weight;
     kl_sym_t                              closing;
+    kl_cnp_kind_t                         cnp_kind;
+    logic                                 offset_en;
+    kl_cost_t                             offset;
   } kl_code_t;
 
   typedef kl_code_t [CODES-1:0] kl_code_table_t;
@@ -512,6 +526,18 @@ package kl_pkg;
       if (earliest > last_slot) last_slot = earliest;
     end
     return last_slot - MSG_LEN * edge_idx;
+  endfunction
+
+  // T-EMS output schedule, cycle 0 being the row's first input beat. The edges leave back
+  // to back in ascending order, the first tems_out_delay cycles after the last input beat.
+  function automatic int unsigned kl_tems_out_start(int unsigned dc, int unsigned edge_idx);
+    return MSG_LEN * dc + KL_CFG.tems_out_delay + MSG_LEN * edge_idx;
+  endfunction
+
+  // Output start of an edge for either kind
+  function automatic int unsigned kl_kind_out_start(kl_cnp_kind_t kind, int unsigned dc,
+                                                    int unsigned edge_idx);
+    return kind == KL_CNP_TEMS ? kl_tems_out_start(dc, edge_idx) : kl_cnp_out_start(dc, edge_idx);
   endfunction
 
 endpackage
