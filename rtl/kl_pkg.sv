@@ -63,7 +63,7 @@ package kl_pkg;
     llr_contexts:   3,
     dec_slots:      2,
     row_stores:     3,
-    tems_out_delay: 96,
+    tems_out_delay: 91,
     n_op:           16,
     ecn_cycles:     19,
     max_e:          9216,
