@@ -21,6 +21,7 @@ module kl_jobq_formal
     input logic          [ITER_BITS-1:0]           def_iter,
     input kl_cost_t                                cnp_offset,
     input logic          [CODES-1:0]               code_valid,
+    input kl_code_table_t                          codes,
     input logic                                    abort_valid,
     input logic          [TAG_BITS-1:0]            abort_tag,
     input logic                                    flush_valid,

@@ -10,6 +10,8 @@ module kl_jobq_props
     input logic         [JOBS-1:0][RING_BITS-1:0] ring_q,
     input logic         [JOBS-1:0][SLOT_BITS-1:0] job_slot_q,
     input logic         [HARQ_SLOTS-1:0]       slot_held_q,
+    input kl_cost_t                            cnp_offset,
+    input kl_code_table_t                      codes,
     input logic                                alloc_valid,
     input kl_job_t                             alloc_job,
     input logic                                arrive_valid,
@@ -81,6 +83,7 @@ module kl_jobq_props
   logic [JOBS-1:0][TAG_BITS-1:0] tag_q;
   logic [JOBS-1:0][RING_BITS-1:0] ring_at_arrival_q;
   logic [JOBS-1:0][IndexBits-1:0] index_q;
+  logic [JOBS-1:0][COST_BITS-1:0] offset_q;
   logic [JOBS-1:0] in_load_q;
   logic [JOBS-1:0] in_dec_q;
   logic [JOBS-1:0] in_enc_q;
@@ -111,6 +114,7 @@ module kl_jobq_props
   logic record_ok;
   logic record_data_ok;
   logic alloc_ok;
+  logic offset_ok;
   kl_cpl_t record;
 
   assign record = kl_cpl_t'(cpl_wr_data.data);
@@ -173,6 +177,7 @@ module kl_jobq_props
   assign record_data_ok = record.tag == tag_q[cpl_data_job_q] && record.ring == ring_at_arrival_q[cpl_data_job_q]
       && record.index == 16'(index_q[cpl_data_job_q]);
   assign alloc_ok = !alive_q[alloc_job];
+  assign offset_ok = dec_req.offset == offset_q[dec_req.job];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,6 +190,7 @@ module kl_jobq_props
       tag_q <= '0;
       ring_at_arrival_q <= '0;
       index_q <= '0;
+      offset_q <= '0;
       in_load_q <= '0;
       in_dec_q <= '0;
       in_enc_q <= '0;
@@ -205,6 +211,8 @@ module kl_jobq_props
         tag_q[arrive_job] <= arrive_desc.tag;
         ring_at_arrival_q[arrive_job] <= arrive_ring;
         index_q[arrive_job] <= arrive_index;
+        offset_q[arrive_job] <= codes[arrive_desc.code].offset_en ? codes[arrive_desc.code].offset :
+            cnp_offset;
         for (int job = 0; job < JOBS; job++) begin
           older_q[arrive_job][job] <= owes_record_q[job] && job != int'(arrive_job);
         end
@@ -287,6 +295,7 @@ module kl_jobq_props
   jq_record_owed: assert property (@(posedge clk) disable iff (!rst_n) !arrive_owed);
   jq_record_kept: assert property (@(posedge clk) disable iff (!rst_n) &record_kept);
   jq_slot_single: assert property (@(posedge clk) disable iff (!rst_n) !slot_shared);
+  jq_offset: assert property (@(posedge clk) disable iff (!rst_n) !dec_fire || offset_ok);
 `else
   /* verilator lint_off SYNCASYNCNET */
   env_alloc: assume property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> state_q[alloc_job] == Free)
@@ -347,6 +356,11 @@ module kl_jobq_props
 
   jq_slot_single: assert property (@(posedge clk) disable iff (!rst_n) !slot_shared)
   else $error("kl_jobq_props: two jobs hold one HARQ slot between dispatch and release");
+
+  // OFFSET when the code enables it, else CNP_OFFSET, as they were at descriptor read
+  jq_offset: assert property (@(posedge clk) disable iff (!rst_n) dec_fire |-> offset_ok)
+  else $error("kl_jobq_props: job %0d decodes with offset %0d, not the one of its descriptor read",
+              dec_req.job, dec_req.offset);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -39,6 +39,9 @@ module kl_jobq
     input  logic     [ITER_BITS-1:0]                def_iter,
     input  kl_cost_t                                cnp_offset,
     input  logic     [    CODES-1:0]                code_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the offset fields of the code are needed here
+    input  kl_code_table_t                          codes,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic     [    CODES-1:0]                code_in_use,
     input  logic                                    abort_valid,
     input  logic     [ TAG_BITS-1:0]                abort_tag,
@@ -568,7 +571,8 @@ module kl_jobq
       combine_q[arrive_job] <= arrive_desc.combine;
       iter_q[arrive_job] <= arrive_desc.iter_limit == '0 ? def_iter :
           ITER_BITS'(arrive_desc.iter_limit);
-      offset_q[arrive_job] <= cnp_offset;
+      offset_q[arrive_job] <= codes[arrive_desc.code].offset_en ? codes[arrive_desc.code].offset :
+          cnp_offset;
       e_bits_q[arrive_job] <= E_BITS'(arrive_desc.e_bits);
       in_addr_q[arrive_job] <= arrive_desc.in_addr;
       out_addr_q[arrive_job] <= arrive_desc.out_addr;

@@ -56,6 +56,7 @@ module kl_regs_code
   localparam logic [AddrBits-1:0] AddrCtrl = 'h054;
   localparam logic [AddrBits-1:0] AddrStatus = 'h058;
   localparam logic [AddrBits-1:0] AddrCount = 'h05C;
+  localparam logic [AddrBits-1:0] AddrCnp = 'h060;
   localparam logic [AddrBits-1:0] AddrEntry = 'h100;
   localparam logic [AddrBits-1:0] AddrEntryHigh = 'h300;
 
@@ -67,6 +68,7 @@ module kl_regs_code
   localparam logic [31:0] RmMask = 32'h01FF_01FF;
   localparam logic [31:0] K0Mask = 32'h0FFF_0FFF;
   localparam logic [31:0] CountMask = 32'h0000_007F;
+  localparam logic [31:0] CnpMask = 32'h00FF_0101;
   localparam logic [31:0] EntryMask = 32'h3F3F_1F0F;
 
   localparam int unsigned CtrlCommit = 0;
@@ -92,6 +94,7 @@ module kl_regs_code
   logic [CODES-1:0][31:0] k0_01_q;
   logic [CODES-1:0][31:0] k0_23_q;
   logic [CODES-1:0][31:0] count_q;
+  logic [CODES-1:0][31:0] cnp_q;
   logic [CODES-1:0][3:0] reason_q;
   logic [CODES-1:0] valid_q;
   logic [CODES-1:0][MAX_MB-1:0][RW_BITS-1:0] row_weight_q;
@@ -108,6 +111,7 @@ module kl_regs_code
   logic [31:0] view_k0_01_q;
   logic [31:0] view_k0_23_q;
   logic [31:0] view_count_q;
+  logic [31:0] view_cnp_q;
   logic [31:0] view_status_q;
   logic [31:0] group_word;
   logic group_ack_q;
@@ -123,6 +127,7 @@ module kl_regs_code
   logic commit_start;
   logic commit_refuse;
   logic invalidate;
+  logic own_commit;
   logic plain_ack_q;
 
   // entry RAM and its users
@@ -198,8 +203,11 @@ module kl_regs_code
   assign wr_entry_legal = wr_entry &&
       wr_addr[7:2] < (wr_entry_high ? 6'(HighEntries) : 6'(LowEntries));
   assign wr_locked = locked[sel_q];
+  // INVALIDATE is dropped while the selected code is being committed, because the commit
+  // decides VALID.
+  assign own_commit = commit_busy && commit_code_q == sel_q;
   assign invalidate = wr_req && wr_addr[AddrBits-1:2] == AddrCtrl[AddrBits-1:2] && wr_mask[0] &&
-      wr_data[CtrlInvalidate];
+      wr_data[CtrlInvalidate] && !own_commit;
   assign commit_refuse = wr_req && wr_addr[AddrBits-1:2] == AddrCtrl[AddrBits-1:2] && wr_mask[0] &&
       !wr_data[CtrlInvalidate] && wr_data[CtrlCommit] && (wr_locked || commit_busy);
   assign commit_start = wr_req && wr_addr[AddrBits-1:2] == AddrCtrl[AddrBits-1:2] && wr_mask[0] &&
@@ -213,6 +221,7 @@ module kl_regs_code
       wr_value = ((k0_01_q[sel_q] & ~wr_mask) | (wr_data & wr_mask)) & K0Mask;
       AddrCount[AddrBits-1:2]:
       wr_value = ((count_q[sel_q] & ~wr_mask) | (wr_data & wr_mask)) & CountMask;
+      AddrCnp[AddrBits-1:2]: wr_value = ((cnp_q[sel_q] & ~wr_mask) | (wr_data & wr_mask)) & CnpMask;
       default: wr_value = ((k0_23_q[sel_q] & ~wr_mask) | (wr_data & wr_mask)) & K0Mask;
     endcase
   end
@@ -225,6 +234,7 @@ module kl_regs_code
       k0_01_q <= '0;
       k0_23_q <= '0;
       count_q <= '0;
+      cnp_q <= '0;
       reason_q <= '0;
       valid_q <= '0;
       commit_code_q <= '0;
@@ -242,6 +252,7 @@ module kl_regs_code
           AddrK001[AddrBits-1:2]: k0_01_q[sel_q] <= wr_value;
           AddrK023[AddrBits-1:2]: k0_23_q[sel_q] <= wr_value;
           AddrCount[AddrBits-1:2]: count_q[sel_q] <= wr_value;
+          AddrCnp[AddrBits-1:2]: cnp_q[sel_q] <= wr_value;
           default: ;
         endcase
       end
@@ -291,6 +302,9 @@ module kl_regs_code
       codes[code].row_weight = row_weight_q[code];
       codes[code].weight = weight_q[code];
       codes[code].closing = closing_q[code];
+      codes[code].cnp_kind = kl_cnp_kind_t'(cnp_q[code][0]);
+      codes[code].offset_en = cnp_q[code][8];
+      codes[code].offset = cnp_q[code][23:16];
     end
   end
 
@@ -303,6 +317,7 @@ module kl_regs_code
     view_k0_01_q <= k0_01_q[sel_q];
     view_k0_23_q <= k0_23_q[sel_q];
     view_count_q <= count_q[sel_q];
+    view_cnp_q <= cnp_q[sel_q];
     view_status_q <= {24'b0, reason_q[sel_q], 2'b0, busy[sel_q], valid_q[sel_q]};
   end
 
@@ -315,6 +330,7 @@ module kl_regs_code
       AddrK023[AddrBits-1:2]: group_word = view_k0_23_q;
       AddrStatus[AddrBits-1:2]: group_word = view_status_q;
       AddrCount[AddrBits-1:2]: group_word = view_count_q;
+      AddrCnp[AddrBits-1:2]: group_word = view_cnp_q;
       default: group_word = '0;
     endcase
   end
@@ -507,6 +523,7 @@ module kl_regs_code
       .nb           ((COL_BITS + 1)'(dim_q[sel_q][12:8])),
       .mb           ((ROW_BITS + 1)'(dim_q[sel_q][19:16])),
       .count        (ENTRY_BITS'(count_q[sel_q][6:0])),
+      .cnp_kind     (kl_cnp_kind_t'(cnp_q[sel_q][0])),
       .punct        (SYM_IDX_BITS'(rm_q[sel_q][8:0])),
       .shorten      (SYM_IDX_BITS'(rm_q[sel_q][24:16])),
       .k0           (sel_k0),
@@ -571,6 +588,10 @@ module kl_regs_code
 
   assert property (@(posedge clk) disable iff (!rst_n) link_wr_valid |-> locked[commit_code_q])
   else $error("kl_regs_code: link write to a code that registers can write");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_done |=> valid_q[commit_code_q] == (reason_q[commit_code_q] == '0))
+  else $error("kl_regs_code: code validity differs from the result of its commit");
 
   assert property (@(posedge clk) disable iff (!rst_n) wr_req |-> entry_op_q == ENTRY_IDLE)
   else $error("kl_regs_code: register write while an entry access runs");

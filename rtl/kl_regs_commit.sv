@@ -22,6 +22,7 @@ module kl_regs_commit
     input logic [      NbBits-1:0]             nb,
     input logic [      MbBits-1:0]             mb,
     input logic [  ENTRY_BITS-1:0]             count,
+    input kl_cnp_kind_t                        cnp_kind,
     input logic [SYM_IDX_BITS-1:0]             punct,
     input logic [SYM_IDX_BITS-1:0]             shorten,
     input logic [             3:0][K0Bits-1:0] k0,
@@ -66,6 +67,7 @@ module kl_regs_commit
   localparam logic [3:0] ReasonParity = 4'd7;
   localparam logic [3:0] ReasonSingular = 4'd8;
   localparam logic [3:0] ReasonRateMatch = 4'd9;
+  localparam logic [3:0] ReasonCheckNode = 4'd11;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -84,6 +86,7 @@ module kl_regs_commit
   logic [NbBits-1:0] nb_q;
   logic [MbBits-1:0] mb_q;
   logic [ENTRY_BITS-1:0] count_q;
+  kl_cnp_kind_t cnp_kind_q;
   logic [SYM_IDX_BITS-1:0] punct_q;
   logic [SYM_IDX_BITS-1:0] shorten_q;
   logic [3:0][K0Bits-1:0] k0_q;
@@ -120,6 +123,7 @@ module kl_regs_commit
   logic fail_entry_q;
   logic fail_parity_q;
   logic fail_singular_q;
+  logic fail_check_q;
 
   logic [ROW_BITS-1:0] prev_row_q;
   logic [COL_BITS-1:0] prev_col_q;
@@ -146,6 +150,7 @@ module kl_regs_commit
   logic [ROW_BITS-1:0] wrap_row;
   logic parity_bad;
   logic run_legal;
+  logic run_ems;
   kl_sym_t log_coef;
   logic coef_zero;
 
@@ -218,6 +223,7 @@ module kl_regs_commit
   assign parity_bad = entry.shift != '0 ||
       (entry.row != ROW_BITS'(parity_col) && entry.row != wrap_row);
   assign run_legal = run_q >= RunBits'(MinRowWeight) && run_q <= RunBits'(MAX_RW);
+  assign run_ems = run_q <= RunBits'(EMS_MAX_RW);
   assign entry_rank = col_count_q[entry.col];
 
   kl_gf_log #(
@@ -373,6 +379,7 @@ module kl_regs_commit
       nb_q <= nb;
       mb_q <= mb;
       count_q <= count;
+      cnp_kind_q <= cnp_kind;
       punct_q <= punct;
       shorten_q <= shorten;
       k0_q <= k0;
@@ -391,6 +398,7 @@ module kl_regs_commit
       fail_entry_q <= 1'b0;
       fail_parity_q <= 1'b0;
       fail_singular_q <= 1'b0;
+      fail_check_q <= 1'b0;
       run_q <= '0;
       col_count_q <= '0;
       col_rows_q <= '0;
@@ -436,6 +444,9 @@ module kl_regs_commit
         if (!run_legal || entry.row != prev_row_q + 1'b1) begin
           fail_row_q <= 1'b1;
         end
+        if (!run_ems && cnp_kind_q == KL_CNP_EMS) begin
+          fail_check_q <= 1'b1;
+        end
         if (prev_row_q < ROW_BITS'(MAX_MB)) begin
           row_weight_q[prev_row_q] <= RW_BITS'(run_q);
         end
@@ -460,6 +471,9 @@ module kl_regs_commit
     if (state_q == ST_CLOSE) begin
       if (!run_legal || MbBits'(prev_row_q) != mb_q - MbBits'(1)) begin
         fail_row_q <= 1'b1;
+      end
+      if (!run_ems && cnp_kind_q == KL_CNP_EMS) begin
+        fail_check_q <= 1'b1;
       end
       if (prev_row_q < ROW_BITS'(MAX_MB)) begin
         row_weight_q[prev_row_q] <= RW_BITS'(run_q);
@@ -558,6 +572,7 @@ module kl_regs_commit
     else if (fail_parity_q || fail_parity_weight_q) reason = ReasonParity;
     else if (fail_singular_q) reason = ReasonSingular;
     else if (rate_bad_q) reason = ReasonRateMatch;
+    else if (fail_check_q) reason = ReasonCheckNode;
     else reason = ReasonOk;
   end
 
@@ -596,6 +611,12 @@ module kl_regs_commit
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_req_valid |-> entries_q <= (ENTRY_BITS + 1)'(MAX_ENTRIES))
   else $error("kl_regs_commit: walk past the entry table");
+
+  for (genvar row = 0; row < MAX_MB; row++) begin : g_row_check
+    assert property (@(posedge clk) disable iff (!rst_n) done && reason == ReasonOk |->
+        row_weight_q[row] <= RW_BITS'(cnp_kind_q == KL_CNP_EMS ? EMS_MAX_RW : MAX_RW))
+    else $error("kl_regs_commit: accepted a row of %0d for this check node", row_weight_q[row]);
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

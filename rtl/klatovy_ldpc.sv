@@ -306,6 +306,7 @@ module klatovy_ldpc
       .def_iter          (def_iter),
       .cnp_offset        (cnp_offset),
       .code_valid        (code_valid),
+      .codes             (codes),
       .code_in_use       (code_in_use),
       .abort_valid       (abort_valid),
       .abort_tag         (abort_tag),

@@ -27,6 +27,7 @@
 #define KL_CODE_CTRL        0x054u
 #define KL_CODE_STATUS      0x058u
 #define KL_CODE_COUNT       0x05Cu
+#define KL_CODE_CNP         0x060u
 /* Entries 0 to 47 sit below the ring registers and 48 to 71 above them */
 #define KL_CODE_ENTRY(e)                                  \
   ((uint32_t)(e) < 48u ? 0x100u + 4u * (uint32_t)(e)     \
@@ -57,7 +58,7 @@
 #define KL_HIST_BINS        32u
 
 /* ID */
-#define KL_ID_VALUE         0x4B4C0102u
+#define KL_ID_VALUE         0x4B4C0103u
 #define KL_ID_MAGIC_SHIFT   16u
 #define KL_ID_MAGIC_MASK    0xFFFF0000u
 #define KL_ID_MAJOR_SHIFT   8u
@@ -131,6 +132,14 @@
 /* CODE_COUNT, 0 stands for 2 nb */
 #define KL_CODE_COUNT_MASK    0x0000007Fu
 
+/* CODE_CNP: KIND 0 is EMS (rows of 3 to 12), KIND 1 is T-EMS (rows of 3 to 24) */
+#define KL_CODE_CNP_KIND          0x00000001u
+#define KL_CODE_CNP_KIND_EMS      0u
+#define KL_CODE_CNP_KIND_TEMS     1u
+#define KL_CODE_CNP_OFFSET_EN     0x00000100u
+#define KL_CODE_CNP_OFFSET_SHIFT  16u
+#define KL_CODE_CNP_OFFSET_MASK   0x00FF0000u
+
 /* CODE_CTRL */
 #define KL_CODE_CTRL_COMMIT      0x00000001u
 #define KL_CODE_CTRL_INVALIDATE  0x00000002u
@@ -153,6 +162,7 @@
 #define KL_REASON_SINGULAR       8u
 #define KL_REASON_RATE_MATCH     9u
 #define KL_REASON_BUSY           10u
+#define KL_REASON_CHECK_NODE     11u
 
 /* CODE_ENTRY */
 #define KL_ENTRY_ROW_SHIFT    0u
