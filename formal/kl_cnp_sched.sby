@@ -1,4 +1,4 @@
-# Bounded proof, 55 cycles from reset, of the input port and ECN units of kl_cnp_sched, rows of weight 3, lead 2
+# Bounded proof, 55 cycles from reset, of the input port and ECN units of kl_cnp_sched, rows of either kind and weight 3, lead 2
 [options]
 mode bmc
 depth 55

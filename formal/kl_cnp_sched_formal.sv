@@ -9,6 +9,8 @@ module kl_cnp_sched_formal
     input logic                 clk,
     input logic                 rsv_valid,
     input logic [RW_BITS-1:0]   rsv_dc,
+    input kl_cnp_kind_t         rsv_kind,
+    input logic [(1<<RW_BITS)-1:0] tems_fits,
     input kl_lane_ctl_t         in_ctl,
     input kl_cost_t             in_offset
 );
@@ -17,6 +19,7 @@ module kl_cnp_sched_formal
     kl_cfg_t cfg;
     cfg = KL_CFG;
     cfg.max_row_weight = MaxDc;
+    cfg.ems_max_row_weight = MaxDc;
     return cfg;
   endfunction
 
@@ -29,24 +32,34 @@ module kl_cnp_sched_formal
   end
 
   logic rsv_ready;
+  logic tems_accept;
   kl_cnp_in_cmd_t in_cmd;
   kl_cnp_cmd_t cmd;
   kl_lane_ctl_t out_ctl;
+  kl_cnp_kind_t out_sel;
+
+`ifdef KL_CNP_EMS_ONLY
+  env_ems: assume property (@(posedge clk) rsv_kind == KL_CNP_EMS);
+`endif
 
   kl_cnp_sched #(
       .Cfg (Cfg),
       .Lead(Lead)
   ) u_dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .rsv_valid(rsv_valid),
-      .rsv_dc   (rsv_dc),
-      .rsv_ready(rsv_ready),
-      .in_ctl   (in_ctl),
-      .in_offset(in_offset),
-      .in_cmd   (in_cmd),
-      .cmd      (cmd),
-      .out_ctl  (out_ctl)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rsv_valid  (rsv_valid),
+      .rsv_dc     (rsv_dc),
+      .rsv_kind   (rsv_kind),
+      .rsv_ready  (rsv_ready),
+      .tems_fits  (tems_fits),
+      .tems_accept(tems_accept),
+      .in_ctl     (in_ctl),
+      .in_offset  (in_offset),
+      .in_cmd     (in_cmd),
+      .cmd        (cmd),
+      .out_ctl    (out_ctl),
+      .out_sel    (out_sel)
   );
 
 endmodule

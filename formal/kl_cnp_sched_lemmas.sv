@@ -11,9 +11,10 @@ module kl_cnp_sched_lemmas
 );
 
   localparam int unsigned MinDc = Cfg.min_row_weight;
-  localparam int unsigned MaxDc = Cfg.max_row_weight;
+  localparam int unsigned MaxDc = Cfg.ems_max_row_weight;
   localparam int unsigned DcValues = 1 << RW_BITS;
   localparam int unsigned TimeBits = kl_cnp_time_bits(MinDc, MaxDc, Lead);
+  localparam int unsigned PortBits = kl_cnp_port_bits(MinDc, MaxDc, Cfg.max_row_weight, Lead);
 
   typedef logic [TimeBits-1:0] time_t;
   typedef time_t time_by_dc_t[DcValues];
@@ -48,7 +49,11 @@ module kl_cnp_sched_lemmas
   endfunction
 
   localparam time_by_dc_t LastSeen = last_seen_table();
+`ifdef KL_CNP_EMS_ONLY
   localparam int unsigned Rows = ROW_STORES + 1;
+`else
+  localparam int unsigned Rows = 16;
+`endif
   localparam int unsigned RowBits = $clog2(Rows);
 
   typedef logic [RowBits-1:0] row_ptr_t;
@@ -74,7 +79,7 @@ module kl_cnp_sched_lemmas
   time_t [STORE_SLOTS-1:0] age;
   logic [STORE_SLOTS-1:0] hit;
   store_t alloc_ptr;
-  time_t out_busy;
+  logic [PortBits-1:0] out_busy;
   logic out_load;
 
   assign active = kl_cnp_sched.out_q.active;
@@ -91,6 +96,30 @@ module kl_cnp_sched_lemmas
   assign alloc_ptr = kl_cnp_sched.u_rsv.alloc_ptr_q;
   assign out_busy = kl_cnp_sched.u_rsv.out_busy_q;
   assign out_load = kl_cnp_sched.cmd_next.out_load;
+
+  // These invariants describe EMS rows alone. In the simulator they are checked only while
+  // no T-EMS row holds a port, and the proofs take EMS rows alone.
+  logic tems_latest_q;
+  logic ems_only;
+  logic tems_idle;
+  logic [Rows-1:0] row_kinds;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tems_latest_q <= 1'b0;
+    end else if (kl_cnp_sched.accept) begin
+      tems_latest_q <= kl_cnp_sched.rsv_kind == KL_CNP_TEMS;
+    end
+  end
+
+  for (genvar row = 0; row < Rows; row++) begin : g_kind
+    assign row_kinds[row] = kl_cnp_sched.u_props.row_q[row].kind == KL_CNP_TEMS;
+  end
+
+  assign tems_idle = kl_cnp_sched.in_kind_q == '0 && kl_cnp_sched.tems_rows_q == '0 &&
+      kl_cnp_sched.beat_sel_q == KL_CNP_EMS && kl_cnp_sched.out_sel_q == KL_CNP_EMS;
+  assign ems_only = tems_idle && (!tems_latest_q ||
+      (kl_cnp_sched.u_rsv.in_busy_q == '0 && kl_cnp_sched.u_rsv.out_busy_q == '0));
 
   // A row is pending from its accept until its first output is loaded
   logic [STORE_SLOTS-1:0] pending;
@@ -309,6 +338,8 @@ module kl_cnp_sched_lemmas
   end
 
 `ifdef FORMAL
+  cs_ems_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) tems_idle && row_kinds == '0);
   cs_rows :
   assert property (@(posedge clk) disable iff (!rst_n) rows_ok);
   cs_link :
@@ -330,42 +361,42 @@ module kl_cnp_sched_lemmas
 `else
   /* verilator lint_off SYNCASYNCNET */
   cs_rows :
-  assert property (@(posedge clk) disable iff (!rst_n) rows_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) ems_only |-> rows_ok)
   else $error("kl_cnp_sched_lemmas: reference rows out of order or out of step with their ages");
 
   cs_link :
-  assert property (@(posedge clk) disable iff (!rst_n) link_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) ems_only |-> link_ok)
   else $error("kl_cnp_sched_lemmas: reference row without a row store of its age, or the reverse");
 
   cs_head :
-  assert property (@(posedge clk) disable iff (!rst_n) head_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) ems_only |-> head_ok)
   else $error("kl_cnp_sched_lemmas: oldest reference row is not the one on the output port");
 
   cs_port_free :
-  assert property (@(posedge clk) disable iff (!rst_n) port_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) ems_only |-> port_ok)
   else $error("kl_cnp_sched_lemmas: output loaded while the port is mid-message");
 
   cs_go_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n) due_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) ems_only |-> due_ok)
   else $error("kl_cnp_sched_lemmas: row not taken by the output sequencer at its start age");
 
   cs_active :
-  assert property (@(posedge clk) disable iff (!rst_n) active_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) ems_only |-> active_ok)
   else $error("kl_cnp_sched_lemmas: output sequencer out of step with its row store");
 
   cs_tail :
-  assert property (@(posedge clk) disable iff (!rst_n) tail_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) ems_only |-> tail_ok)
   else $error("kl_cnp_sched_lemmas: port busy after a row without an edge in flight");
 
   cs_stores :
-  assert property (@(posedge clk) disable iff (!rst_n) stores_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) ems_only |-> stores_ok)
   else
     $error(
         "kl_cnp_sched_lemmas: row stores, pointers, start flags or output busy count inconsistent"
     );
 
   cs_order :
-  assert property (@(posedge clk) disable iff (!rst_n) order_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) ems_only |-> order_ok)
   else $error("kl_cnp_sched_lemmas: pending rows out of order or too close on the output port");
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -10,32 +10,46 @@ module kl_cnp_sched_props
     input logic                         rst_n,
     input logic                         rsv_valid,
     input logic           [RW_BITS-1:0] rsv_dc,
+    input kl_cnp_kind_t                 rsv_kind,
     input logic                         rsv_ready,
     input kl_lane_ctl_t                 in_ctl,
     input kl_cnp_cmd_t                  cmd,
-    input kl_lane_ctl_t                 out_ctl
+    input kl_lane_ctl_t                 out_ctl,
+    input kl_cnp_kind_t                 out_sel
 );
 
   localparam int unsigned Ecn = Cfg.ecn_cycles;
   localparam int unsigned MinDc = Cfg.min_row_weight;
-  localparam int unsigned MaxDc = Cfg.max_row_weight;
+  localparam int unsigned MaxDc = Cfg.ems_max_row_weight;
   localparam int unsigned DcValues = 1 << RW_BITS;
+`ifdef KL_CNP_EMS_ONLY
   // one more row than there are stores, so an overbooking shows
+  localparam int unsigned TemsMaxDc = 0;
   localparam int unsigned Rows = ROW_STORES + 1;
+`else
+  // T-EMS rows take no store, and several can wait for the output port
+  localparam int unsigned TemsMaxDc = Cfg.max_row_weight;
+  localparam int unsigned Rows = 16;
+`endif
   localparam int unsigned RowBits = $clog2(Rows);
-  localparam int unsigned AgeBits = $clog2(Lead + kl_cnp_out_start(MaxDc, 0) + MSG_LEN + 4);
+  localparam int unsigned AgeBits = $clog2(Lead + kl_cnp_out_start(MaxDc, 0) + MSG_LEN + 4 +
+      (TemsMaxDc == 0 ? 0 : kl_tems_life(TemsMaxDc)));
   localparam int unsigned GapBits = $clog2(Ecn + 1);
 
   typedef logic [AgeBits-1:0] age_t;
-  typedef age_t out_table_t[DcValues*DcValues];
+  typedef age_t out_table_t[2*DcValues*DcValues];
 
-  // first output beat of edge k, counted from the accept
+  // first output beat of edge k, counted from the accept, by kind
   function automatic out_table_t out_table();
     out_table_t starts;
     for (int unsigned dc = 0; dc < DcValues; dc++) begin
       for (int unsigned k = 0; k < DcValues; k++) begin
         starts[dc*DcValues+k] = '0;
+        starts[DcValues*DcValues+dc*DcValues+k] = '0;
         if (dc >= MinDc && dc <= MaxDc && k < dc) starts[dc*DcValues+k] = age_t'(Lead + kl_cnp_out_start(dc, k));
+        if (dc >= MinDc && dc <= TemsMaxDc && k < dc) begin
+          starts[DcValues*DcValues+dc*DcValues+k] = age_t'(Lead + kl_tems_out_start(dc, k));
+        end
       end
     end
     return starts;
@@ -45,6 +59,7 @@ module kl_cnp_sched_props
 
   typedef struct packed {
     logic               alive;
+    kl_cnp_kind_t       kind;
     logic [RW_BITS-1:0] dc;
     age_t               age;
     logic [RW_BITS-1:0] fwd_left;
@@ -62,10 +77,11 @@ module kl_cnp_sched_props
   logic [RowBits-1:0] end_ptr_q;
   logic [RowBits:0] alive_count;
 
+  // rows that hold a row store
   always_comb begin
     alive_count = '0;
     for (int row = 0; row < Rows; row++) begin
-      alive_count = alive_count + (RowBits + 1)'(row_q[row].alive);
+      alive_count = alive_count + (RowBits + 1)'(row_q[row].alive && row_q[row].kind == KL_CNP_EMS);
     end
   end
 
@@ -95,21 +111,24 @@ module kl_cnp_sched_props
   assign merge_row = oldest(row_q, end_ptr_q, 2'd2);
   assign head = row_q[end_ptr_q];
 
-  // output beats: beat 0 of each edge at its fixed time, in descending edge order
+  // Output beats: beat 0 of each edge at its fixed time, EMS edges in descending and T-EMS
+  // edges in ascending order
   logic out_first;
   logic out_final;
   logic out_on_time;
 
   assign out_first = out_ctl.valid && out_ctl.beat == '0;
-  assign out_final = out_ctl.valid && out_ctl.beat == BEAT_BITS'(MSG_LEN - 1) && out_ctl.edge_idx == '0;
-  assign out_on_time = head.alive && out_ctl.dc == head.dc && (RW_BITS + 1)'(out_ctl.edge_idx) == head.out_next
-      && head.age == OutStart[{head.dc, out_ctl.edge_idx}];
+  assign out_final = out_ctl.valid && out_ctl.beat == BEAT_BITS'(MSG_LEN - 1) &&
+      out_ctl.edge_idx == (out_sel == KL_CNP_TEMS ? out_ctl.dc - 1'b1 : '0);
+  assign out_on_time = head.alive && out_sel == head.kind && out_ctl.dc == head.dc &&
+      (RW_BITS + 1)'(out_ctl.edge_idx) == head.out_next &&
+      head.age == OutStart[{head.kind, head.dc, out_ctl.edge_idx}];
 
   // an output starts only at a fixed time
   logic [Rows-1:0] due;
   for (genvar row = 0; row < Rows; row++) begin : g_due
-    assign due[row] = row_q[row].alive && row_q[row].out_next <= (RW_BITS + 1)'(row_q[row].dc)
-        && row_q[row].out_next != '1 && row_q[row].age == OutStart[{row_q[row].dc, RW_BITS'(row_q[row].out_next)}];
+    assign due[row] = row_q[row].alive && row_q[row].out_next < (RW_BITS + 1)'(row_q[row].dc) &&
+        row_q[row].age == OutStart[{row_q[row].kind, row_q[row].dc, RW_BITS'(row_q[row].out_next)}];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -135,7 +154,8 @@ module kl_cnp_sched_props
         row_q[merge_row[RowBits-1:0]].merge_left <= row_q[merge_row[RowBits-1:0]].merge_left - 1'b1;
       end
       if (out_first && head.alive) begin
-        row_q[end_ptr_q].out_next <= head.out_next - 1'b1;
+        row_q[end_ptr_q].out_next <= head.kind == KL_CNP_TEMS ? head.out_next + 1'b1 :
+            head.out_next - 1'b1;
       end
       if (out_final && head.alive) begin
         row_q[end_ptr_q].alive <= 1'b0;
@@ -144,12 +164,13 @@ module kl_cnp_sched_props
       if (accept) begin
         row_q[write_ptr_q] <= '{
             alive: 1'b1,
+            kind: rsv_kind,
             dc: rsv_dc,
             age: age_t'(1),
-            fwd_left: rsv_dc - RW_BITS'(2),
-            bwd_left: rsv_dc - RW_BITS'(2),
-            merge_left: rsv_dc - RW_BITS'(2),
-            out_next: (RW_BITS + 1)'(rsv_dc) - 1'b1
+            fwd_left: rsv_kind == KL_CNP_TEMS ? '0 : rsv_dc - RW_BITS'(2),
+            bwd_left: rsv_kind == KL_CNP_TEMS ? '0 : rsv_dc - RW_BITS'(2),
+            merge_left: rsv_kind == KL_CNP_TEMS ? '0 : rsv_dc - RW_BITS'(2),
+            out_next: rsv_kind == KL_CNP_TEMS ? '0 : (RW_BITS + 1)'(rsv_dc) - 1'b1
         };
         write_ptr_q <= RowBits'((int'(write_ptr_q) + 1) % Rows);
       end

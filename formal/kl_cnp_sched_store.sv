@@ -12,9 +12,10 @@ module kl_cnp_sched_store
 
   localparam int unsigned Ecn = Cfg.ecn_cycles;
   localparam int unsigned MinDc = Cfg.min_row_weight;
-  localparam int unsigned MaxDc = Cfg.max_row_weight;
+  localparam int unsigned MaxDc = Cfg.ems_max_row_weight;
   localparam int unsigned DcValues = 1 << RW_BITS;
   localparam int unsigned TimeBits = kl_cnp_time_bits(MinDc, MaxDc, Lead);
+  localparam int unsigned PortBits = kl_cnp_port_bits(MinDc, MaxDc, Cfg.max_row_weight, Lead);
 
   typedef logic [TimeBits-1:0] time_t;
   typedef int unsigned age_by_dc_t[DcValues];
@@ -243,7 +244,7 @@ module kl_cnp_sched_store
   // the input follows the age of the latest row
   store_t latest;
   logic [DcValues-1:0] fits;
-  time_t in_busy;
+  logic [PortBits-1:0] in_busy;
   assign latest = prev_store(alloc_ptr);
   assign fits = kl_cnp_sched.u_rsv.fits_q;
   assign in_busy = kl_cnp_sched.u_rsv.in_busy_q;
@@ -454,7 +455,24 @@ module kl_cnp_sched_store
     end
   end
 
+  // The input and fit invariants follow EMS rows alone. In the simulator they are checked
+  // only while no T-EMS row holds the input port, and the proofs take EMS rows alone.
+  logic tems_latest_q;
+  logic ems_input;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tems_latest_q <= 1'b0;
+    end else if (kl_cnp_sched.accept) begin
+      tems_latest_q <= kl_cnp_sched.rsv_kind == KL_CNP_TEMS;
+    end
+  end
+
+  assign ems_input = kl_cnp_sched.in_kind_q == '0 && (!tems_latest_q || in_busy == '0);
+
 `ifdef FORMAL
+  cs_store_kinds :
+  assert property (@(posedge clk) disable iff (!rst_n) kl_cnp_sched.in_kind_q == '0);
   cs_store_bwd :
   assert property (@(posedge clk) disable iff (!rst_n) bwd_ok);
   cs_store_merge :
@@ -489,7 +507,7 @@ module kl_cnp_sched_store
   else $error("kl_cnp_sched_store: row store register accessed outside its row's time");
 
   cs_store_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) fits_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) ems_input |-> fits_ok)
   else
     $error("kl_cnp_sched_store: fit without a free store, or input busy count off the latest row");
 
@@ -510,7 +528,7 @@ module kl_cnp_sched_store
   else $error("kl_cnp_sched_store: output sequencer out of step with its row store");
 
   cs_store_input :
-  assert property (@(posedge clk) disable iff (!rst_n) input_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) ems_input |-> input_ok)
   else $error("kl_cnp_sched_store: input pointer out of step with the rows on the input");
   /* verilator lint_on SYNCASYNCNET */
 `endif

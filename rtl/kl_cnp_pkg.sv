@@ -91,13 +91,33 @@ package kl_cnp_pkg;
     return kl_cnp_out_start(dc, 0) + MSG_LEN;
   endfunction
 
-  // Width of the ages and busy counts of a build
+  // A T-EMS row holds the output port until its last output beat has left
+  function automatic int unsigned kl_tems_life(int unsigned dc);
+    return kl_tems_out_start(dc, dc - 1) + MSG_LEN;
+  endfunction
+
+  // Width of the row store ages of a build
   function automatic int unsigned kl_cnp_time_bits(int unsigned min_dc, int unsigned max_dc,
                                                    int unsigned lead);
     int unsigned longest;
     longest = 0;
     for (int unsigned dc = min_dc; dc <= max_dc; dc++) begin
       if (kl_cnp_life(dc) > longest) longest = kl_cnp_life(dc);
+    end
+    return $clog2(lead + longest + 4);
+  endfunction
+
+  // Width of the busy counts of the shared input and output ports, which also cover
+  // T-EMS rows
+  function automatic int unsigned kl_cnp_port_bits(int unsigned min_dc, int unsigned ems_max_dc,
+                                                   int unsigned max_dc, int unsigned lead);
+    int unsigned longest;
+    longest = 0;
+    for (int unsigned dc = min_dc; dc <= ems_max_dc; dc++) begin
+      if (kl_cnp_life(dc) > longest) longest = kl_cnp_life(dc);
+    end
+    for (int unsigned dc = min_dc; dc <= max_dc; dc++) begin
+      if (kl_tems_life(dc) > longest) longest = kl_tems_life(dc);
     end
     return $clog2(lead + longest + 4);
   endfunction

@@ -1,38 +1,50 @@
-// Reservation table of the check-node processors. A row is accepted when a row store is
-// free by its first input beat and the input, the three ECN units and the output port are
-// each free from the row's first use of them. Each store then counts its row's age, and a
-// unit's hit flag marks the cycle in which its sequencer must take up the store's row.
+// Reservation table of the check-node processors. An EMS row is accepted when a row store
+// is free by its first input beat and the input, the three ECN units and the output port are
+// each free from the row's first use of them. A T-EMS row needs the two ports and the T-EMS
+// engine's own fit, and takes no store. Each store counts its EMS row's age, and a unit's hit
+// flag marks the cycle in which its sequencer must take up the store's row.
 module kl_cnp_rsv
   import kl_pkg::*;
   import kl_cnp_pkg::*;
 #(
     parameter kl_cfg_t Cfg = KL_CFG,
     parameter int unsigned Lead = 32,
-    parameter int unsigned TimeBits = kl_cnp_time_bits(Cfg.min_row_weight, Cfg.max_row_weight, Lead)
+    parameter int unsigned TimeBits = kl_cnp_time_bits(
+        Cfg.min_row_weight, Cfg.ems_max_row_weight, Lead
+    ),
+    parameter int unsigned PortBits = kl_cnp_port_bits(
+        Cfg.min_row_weight, Cfg.ems_max_row_weight, Cfg.max_row_weight, Lead
+    )
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 rsv_valid,
-    input  logic [    RW_BITS-1:0]               rsv_dc,
-    output logic                                 rsv_ready,
-    input  logic                                 out_go,
-    input  logic [ STORE_BITS-1:0]               out_ptr,
-    output logic [STORE_SLOTS-1:0]               store_valid,
-    output logic [STORE_SLOTS-1:0][ RW_BITS-1:0] store_dc,
-    output logic [STORE_SLOTS-1:0][TimeBits-1:0] store_age,
-    output logic [STORE_SLOTS-1:0]               fwd_hit,
-    output logic [STORE_SLOTS-1:0]               bwd_hit,
-    output logic [STORE_SLOTS-1:0]               merge_hit,
-    output logic [STORE_SLOTS-1:0]               out_hit
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          rsv_valid,
+    input  logic         [     RW_BITS-1:0]               rsv_dc,
+    input  kl_cnp_kind_t                                  rsv_kind,
+    output logic                                          rsv_ready,
+    input  logic         [(1<<RW_BITS)-1:0]               tems_fits,
+    input  logic                                          tems_room,
+    input  logic                                          out_go,
+    input  logic         [  STORE_BITS-1:0]               out_ptr,
+    output logic         [ STORE_SLOTS-1:0]               store_valid,
+    output logic         [ STORE_SLOTS-1:0][ RW_BITS-1:0] store_dc,
+    output logic         [ STORE_SLOTS-1:0][TimeBits-1:0] store_age,
+    output logic         [ STORE_SLOTS-1:0]               fwd_hit,
+    output logic         [ STORE_SLOTS-1:0]               bwd_hit,
+    output logic         [ STORE_SLOTS-1:0]               merge_hit,
+    output logic         [ STORE_SLOTS-1:0]               out_hit
 );
 
   localparam int unsigned Ecn = Cfg.ecn_cycles;
   localparam int unsigned MinDc = Cfg.min_row_weight;
-  localparam int unsigned MaxDc = Cfg.max_row_weight;
+  localparam int unsigned MaxDc = Cfg.ems_max_row_weight;
+  localparam int unsigned TemsMaxDc = Cfg.max_row_weight;
   localparam int unsigned DcValues = 1 << RW_BITS;
 
   typedef logic [TimeBits-1:0] time_t;
   typedef time_t time_by_dc_t[DcValues];
+  typedef logic [PortBits-1:0] port_time_t;
+  typedef port_time_t port_by_dc_t[DcValues];
   typedef logic [STORE_BITS-1:0] store_t;
 
   typedef enum logic [2:0] {
@@ -41,17 +53,22 @@ module kl_cnp_rsv
     TIME_OUT_GO,
     TIME_LIFE,
     TIME_BWD_FIRST,
-    TIME_MERGE_FIRST,
-    TIME_OUT_FIRST
+    TIME_MERGE_FIRST
   } time_kind_e;
 
   typedef enum logic [2:0] {
-    END_IN,
     END_FWD,
     END_BWD,
-    END_MERGE,
-    END_OUT
+    END_MERGE
   } end_kind_e;
+
+  typedef enum logic [2:0] {
+    PORT_IN_END,
+    PORT_OUT_END,
+    PORT_OUT_FIRST,
+    PORT_TEMS_OUT_END,
+    PORT_TEMS_OUT_FIRST
+  } port_kind_e;
 
   /* verilator coverage_off */  // constant functions, evaluated at elaboration only
   // Ages that start a sequencer (its state then describes the read cycle one cycle on),
@@ -67,8 +84,7 @@ module kl_cnp_rsv
           TIME_OUT_GO: table_time[dc] = time_t'(kl_cnp_out_start(dc, dc - 1) - 1 + Lead);
           TIME_LIFE: table_time[dc] = time_t'(kl_cnp_life(dc));
           TIME_BWD_FIRST: table_time[dc] = time_t'(MSG_LEN * dc - 1 + Lead);
-          TIME_MERGE_FIRST: table_time[dc] = time_t'(kl_cnp_merge_begin(Ecn, dc) - 1 + Lead);
-          default: table_time[dc] = time_t'(kl_cnp_out_start(dc, dc - 1) + Lead);
+          default: table_time[dc] = time_t'(kl_cnp_merge_begin(Ecn, dc) - 1 + Lead);
         endcase
       end
     end
@@ -82,16 +98,35 @@ module kl_cnp_rsv
       table_end[dc] = '0;
       if (dc >= MinDc && dc <= MaxDc) begin
         case (kind)
-          END_IN: table_end[dc] = time_t'(MSG_LEN * dc + Lead - 1);
           END_FWD: table_end[dc] = time_t'(2 * MSG_LEN - 1 + Ecn * (dc - 2) + Lead - 1);
           END_BWD: table_end[dc] = time_t'(MSG_LEN * dc - 1 + Ecn * (dc - 2) + Lead - 1);
-          END_MERGE:
+          default:
           table_end[dc] = time_t'(kl_cnp_merge_begin(Ecn, dc) - 1 + Ecn * (dc - 2) + Lead - 1);
-          default: table_end[dc] = time_t'(kl_cnp_life(dc) + Lead - 1);
         endcase
       end
     end
     return table_end;
+  endfunction
+
+  // Shared ports: busy time left after an accept, and the first output cycle of a new row
+  function automatic port_by_dc_t port_table(port_kind_e kind);
+    port_by_dc_t table_port;
+    for (int unsigned dc = 0; dc < DcValues; dc++) begin
+      logic ems_dc;
+      logic tems_dc;
+      ems_dc = dc >= MinDc && dc <= MaxDc;
+      tems_dc = dc >= MinDc && dc <= TemsMaxDc;
+      table_port[dc] = '0;
+      case (kind)
+        PORT_IN_END: if (tems_dc) table_port[dc] = port_time_t'(MSG_LEN * dc + Lead - 1);
+        PORT_OUT_END: if (ems_dc) table_port[dc] = port_time_t'(kl_cnp_life(dc) + Lead - 1);
+        PORT_OUT_FIRST:
+        if (ems_dc) table_port[dc] = port_time_t'(kl_cnp_out_start(dc, dc - 1) + Lead);
+        PORT_TEMS_OUT_END: if (tems_dc) table_port[dc] = port_time_t'(kl_tems_life(dc) + Lead - 1);
+        default: if (tems_dc) table_port[dc] = port_time_t'(kl_tems_out_start(dc, 0) + Lead);
+      endcase
+    end
+    return table_port;
   endfunction
   /* verilator coverage_on */
 
@@ -103,12 +138,14 @@ module kl_cnp_rsv
   localparam time_by_dc_t Life = time_table(TIME_LIFE);
   localparam time_by_dc_t BwdFirst = time_table(TIME_BWD_FIRST);
   localparam time_by_dc_t MergeFirst = time_table(TIME_MERGE_FIRST);
-  localparam time_by_dc_t OutFirst = time_table(TIME_OUT_FIRST);
-  localparam time_by_dc_t InEnd = end_table(END_IN);
   localparam time_by_dc_t FwdEnd = end_table(END_FWD);
   localparam time_by_dc_t BwdEnd = end_table(END_BWD);
   localparam time_by_dc_t MergeEnd = end_table(END_MERGE);
-  localparam time_by_dc_t OutEnd = end_table(END_OUT);
+  localparam port_by_dc_t InEnd = port_table(PORT_IN_END);
+  localparam port_by_dc_t OutEnd = port_table(PORT_OUT_END);
+  localparam port_by_dc_t OutFirst = port_table(PORT_OUT_FIRST);
+  localparam port_by_dc_t TemsOutEnd = port_table(PORT_TEMS_OUT_END);
+  localparam port_by_dc_t TemsOutFirst = port_table(PORT_TEMS_OUT_FIRST);
 
   // Row stores, indexed by pointers that never reach the last of the 2^n entries
   logic [STORE_SLOTS-1:0] store_valid_q;
@@ -123,17 +160,18 @@ module kl_cnp_rsv
   store_t alloc_ptr_d;
 
   // busy time left on each resource
-  time_t in_busy_q;
+  port_time_t in_busy_q;
   time_t fwd_busy_q;
   time_t bwd_busy_q;
   time_t merge_busy_q;
-  time_t out_busy_q;
-  time_t in_busy_d;
+  port_time_t out_busy_q;
+  port_time_t in_busy_d;
   time_t fwd_busy_d;
   time_t bwd_busy_d;
   time_t merge_busy_d;
-  time_t out_busy_d;
+  port_time_t out_busy_d;
   logic store_free_idle;
+  logic ports_idle;
 
   // Ages at which each unit takes up a store's row, compared a cycle early
   logic [STORE_SLOTS-1:0] fwd_hit_d;
@@ -146,7 +184,11 @@ module kl_cnp_rsv
   logic [STORE_SLOTS-1:0] out_hit_q;
   logic [DcValues-1:0] fits_d;
   logic [DcValues-1:0] fits_q;
+  logic [DcValues-1:0] tems_port_fits_d;
+  logic [DcValues-1:0] tems_port_fits_q;
   logic accept;
+  logic ems_accept;
+  logic tems_accept;
 
   function automatic store_t store_after(store_t store);
     return store == store_t'(ROW_STORES - 1) ? '0 : store + 1'b1;
@@ -160,17 +202,27 @@ module kl_cnp_rsv
     return count == '0 ? '0 : count - 1'b1;
   endfunction
 
-  // Whether a row of each weight would fit is worked out a cycle ahead, so rsv_ready is
-  // one lookup by rsv_dc.
-  assign rsv_ready = fits_q[rsv_dc];
+  function automatic port_time_t port_count_down(port_time_t count);
+    return count == '0 ? '0 : count - 1'b1;
+  endfunction
+
+  // Whether a row of each kind and weight would fit is worked out a cycle ahead, so
+  // rsv_ready is one lookup by rsv_dc. The T-EMS engine's own fit comes registered.
+  assign rsv_ready = rsv_kind == KL_CNP_TEMS ? tems_port_fits_q[rsv_dc] && tems_fits[rsv_dc] :
+      fits_q[rsv_dc];
   assign accept = rsv_valid && rsv_ready;
+  assign ems_accept = accept && rsv_kind == KL_CNP_EMS;
+  assign tems_accept = accept && rsv_kind == KL_CNP_TEMS;
 
   always_comb begin
-    in_busy_d = accept ? InEnd[rsv_dc] : count_down(in_busy_q);
-    fwd_busy_d = accept ? FwdEnd[rsv_dc] : count_down(fwd_busy_q);
-    bwd_busy_d = accept ? BwdEnd[rsv_dc] : count_down(bwd_busy_q);
-    merge_busy_d = accept ? MergeEnd[rsv_dc] : count_down(merge_busy_q);
-    out_busy_d = accept ? OutEnd[rsv_dc] : count_down(out_busy_q);
+    // both kinds book the ports, only EMS rows the ECN units
+    in_busy_d = accept ? InEnd[rsv_dc] : port_count_down(in_busy_q);
+    fwd_busy_d = ems_accept ? FwdEnd[rsv_dc] : count_down(fwd_busy_q);
+    bwd_busy_d = ems_accept ? BwdEnd[rsv_dc] : count_down(bwd_busy_q);
+    merge_busy_d = ems_accept ? MergeEnd[rsv_dc] : count_down(merge_busy_q);
+    if (ems_accept) out_busy_d = OutEnd[rsv_dc];
+    else if (tems_accept) out_busy_d = TemsOutEnd[rsv_dc];
+    else out_busy_d = port_count_down(out_busy_q);
 
     // Ages count from 2 in the cycle after the accept, so an age of X + Lead means
     // that the next cycle is cycle X of the row.
@@ -182,7 +234,7 @@ module kl_cnp_rsv
       age_d[store] = age_after(age_q[store]);
     end
     if (out_go) out_taken_d[out_ptr] = 1'b1;
-    if (accept) begin
+    if (ems_accept) begin
       store_valid_d[alloc_ptr_q] = 1'b1;
       out_taken_d[alloc_ptr_q] = 1'b0;
       store_dc_d[alloc_ptr_q] = rsv_dc;
@@ -207,47 +259,51 @@ module kl_cnp_rsv
     store_free_idle = !store_valid_q[alloc_ptr_q] ||
         (age_q[alloc_ptr_q] >= Life[store_dc_q[alloc_ptr_q]] &&
          (out_taken_q[alloc_ptr_q] || (out_go && out_ptr == alloc_ptr_q)));
+    ports_idle = !accept && port_count_down(in_busy_q) <= port_time_t'(Lead);
     for (int dc = 0; dc < DcValues; dc++) begin
-      fits_d[dc] = !accept && dc >= MinDc && dc <= MaxDc && store_free_idle &&
-          count_down(in_busy_q) <= time_t'(Lead) && count_down(fwd_busy_q) <= FwdFirst &&
-          count_down(bwd_busy_q) <= BwdFirst[dc] && count_down(merge_busy_q) <= MergeFirst[dc] &&
-          count_down(out_busy_q) <= OutFirst[dc];
+      fits_d[dc] = ports_idle && dc >= MinDc && dc <= MaxDc && store_free_idle &&
+          count_down(fwd_busy_q) <= FwdFirst && count_down(bwd_busy_q) <= BwdFirst[dc] &&
+          count_down(merge_busy_q) <= MergeFirst[dc] && port_count_down(out_busy_q) <= OutFirst[dc];
+      tems_port_fits_d[dc] = ports_idle && dc >= MinDc && dc <= TemsMaxDc && tems_room &&
+          port_count_down(out_busy_q) <= TemsOutFirst[dc];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_busy_q     <= '0;
-      fwd_busy_q    <= '0;
-      bwd_busy_q    <= '0;
-      merge_busy_q  <= '0;
-      out_busy_q    <= '0;
-      fits_q        <= '0;
-      store_valid_q <= '0;
-      out_taken_q   <= '0;
-      store_dc_q    <= '0;
-      age_q         <= '1;
-      alloc_ptr_q   <= '0;
-      fwd_hit_q     <= '0;
-      bwd_hit_q     <= '0;
-      merge_hit_q   <= '0;
-      out_hit_q     <= '0;
+      in_busy_q        <= '0;
+      fwd_busy_q       <= '0;
+      bwd_busy_q       <= '0;
+      merge_busy_q     <= '0;
+      out_busy_q       <= '0;
+      fits_q           <= '0;
+      tems_port_fits_q <= '0;
+      store_valid_q    <= '0;
+      out_taken_q      <= '0;
+      store_dc_q       <= '0;
+      age_q            <= '1;
+      alloc_ptr_q      <= '0;
+      fwd_hit_q        <= '0;
+      bwd_hit_q        <= '0;
+      merge_hit_q      <= '0;
+      out_hit_q        <= '0;
     end else begin
-      in_busy_q     <= in_busy_d;
-      fwd_busy_q    <= fwd_busy_d;
-      bwd_busy_q    <= bwd_busy_d;
-      merge_busy_q  <= merge_busy_d;
-      out_busy_q    <= out_busy_d;
-      fits_q        <= fits_d;
-      store_valid_q <= store_valid_d;
-      out_taken_q   <= out_taken_d;
-      store_dc_q    <= store_dc_d;
-      age_q         <= age_d;
-      alloc_ptr_q   <= alloc_ptr_d;
-      fwd_hit_q     <= fwd_hit_d;
-      bwd_hit_q     <= bwd_hit_d;
-      merge_hit_q   <= merge_hit_d;
-      out_hit_q     <= out_hit_d;
+      in_busy_q        <= in_busy_d;
+      fwd_busy_q       <= fwd_busy_d;
+      bwd_busy_q       <= bwd_busy_d;
+      merge_busy_q     <= merge_busy_d;
+      out_busy_q       <= out_busy_d;
+      fits_q           <= fits_d;
+      tems_port_fits_q <= tems_port_fits_d;
+      store_valid_q    <= store_valid_d;
+      out_taken_q      <= out_taken_d;
+      store_dc_q       <= store_dc_d;
+      age_q            <= age_d;
+      alloc_ptr_q      <= alloc_ptr_d;
+      fwd_hit_q        <= fwd_hit_d;
+      bwd_hit_q        <= bwd_hit_d;
+      merge_hit_q      <= merge_hit_d;
+      out_hit_q        <= out_hit_d;
     end
   end
 
@@ -262,15 +318,26 @@ module kl_cnp_rsv
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept |-> !store_valid_q[alloc_ptr_q] ||
+    ems_accept |-> !store_valid_q[alloc_ptr_q] ||
       (age_q[alloc_ptr_q] > Life[store_dc_q[alloc_ptr_q]] && out_taken_q[alloc_ptr_q]))
   else $error("kl_cnp_rsv: reservation accepted without a free row store");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept |-> rsv_dc >= RW_BITS'(MinDc) && rsv_dc <= RW_BITS'(MaxDc) &&
-      in_busy_q <= time_t'(Lead) && fwd_busy_q <= FwdFirst && bwd_busy_q <= BwdFirst[rsv_dc] &&
-      merge_busy_q <= MergeFirst[rsv_dc] && out_busy_q <= OutFirst[rsv_dc])
+    ems_accept |-> rsv_dc >= RW_BITS'(MinDc) && rsv_dc <= RW_BITS'(MaxDc) &&
+      in_busy_q <= port_time_t'(Lead) && fwd_busy_q <= FwdFirst &&
+      bwd_busy_q <= BwdFirst[rsv_dc] && merge_busy_q <= MergeFirst[rsv_dc])
   else $error("kl_cnp_rsv: reservation accepted while a unit is busy at the row's times");
+
+  // The output port is booked in admission order: a row's first output beat must come
+  // after the last output beat of every row accepted before it, whatever their kinds.
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept |-> out_busy_q <= (rsv_kind == KL_CNP_TEMS ? TemsOutFirst[rsv_dc] : OutFirst[rsv_dc]))
+  else $error("kl_cnp_rsv: output port booked twice");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tems_accept |-> rsv_dc >= RW_BITS'(MinDc) && rsv_dc <= RW_BITS'(TemsMaxDc) &&
+      in_busy_q <= port_time_t'(Lead) && tems_room)
+  else $error("kl_cnp_rsv: T-EMS row accepted while the input port is busy at its times");
 
   assert property (@(posedge clk) disable iff (!rst_n) alloc_ptr_q < store_t'(ROW_STORES))
   else $error("kl_cnp_rsv: allocation pointer past the last row store");

@@ -2,6 +2,8 @@
 // every unit is free at the row's fixed times, so the sequencers here never wait: each
 // takes up a row when its store reaches the unit's start age, walks the unit through
 // the row's operations and issues one command word per cycle, a cycle ahead, to all lanes.
+// T-EMS rows only pass through here on their way to the engine, and their outputs take the
+// shared port at fixed times too.
 module kl_cnp_sched
   import kl_pkg::*;
   import kl_cnp_pkg::*;
@@ -9,31 +11,47 @@ module kl_cnp_sched
     parameter kl_cfg_t Cfg = KL_CFG,
     parameter int unsigned Lead = 32
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         rsv_valid,
-    input  logic           [RW_BITS-1:0] rsv_dc,
-    output logic                         rsv_ready,
-    input  kl_lane_ctl_t                 in_ctl,
-    input  kl_cost_t                     in_offset,
-    output kl_cnp_in_cmd_t               in_cmd,
-    output kl_cnp_cmd_t                  cmd,
-    output kl_lane_ctl_t                 out_ctl
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              rsv_valid,
+    input  logic           [     RW_BITS-1:0] rsv_dc,
+    input  kl_cnp_kind_t                      rsv_kind,
+    output logic                              rsv_ready,
+    input  logic           [(1<<RW_BITS)-1:0] tems_fits,
+    output logic                              tems_accept,
+    input  kl_lane_ctl_t                      in_ctl,
+    input  kl_cost_t                          in_offset,
+    output kl_cnp_in_cmd_t                    in_cmd,
+    output kl_cnp_cmd_t                       cmd,
+    output kl_lane_ctl_t                      out_ctl,
+    output kl_cnp_kind_t                      out_sel
 );
 
   localparam int unsigned Ecn = Cfg.ecn_cycles;
   localparam int unsigned MinDc = Cfg.min_row_weight;
-  localparam int unsigned MaxDc = Cfg.max_row_weight;
+  localparam int unsigned MaxDc = Cfg.ems_max_row_weight;
+  localparam int unsigned TemsMaxDc = Cfg.max_row_weight;
   localparam int unsigned DcValues = 1 << RW_BITS;
   localparam int unsigned PhaseBits = $clog2(Ecn);
   localparam int unsigned CountBits = $clog2(Ecn + 2);
-  localparam int unsigned TimeBits = kl_cnp_time_bits(Cfg.min_row_weight, Cfg.max_row_weight, Lead);
+  localparam int unsigned TimeBits = kl_cnp_time_bits(MinDc, MaxDc, Lead);
+  localparam int unsigned PortBits = kl_cnp_port_bits(MinDc, MaxDc, TemsMaxDc, Lead);
+
+  // Rows between their accept and the end of their input, and T-EMS rows between their
+  // accept and their first output
+  localparam int unsigned InRows = 4;
+  localparam int unsigned InRowBits = $clog2(InRows);
+  localparam int unsigned TemsRows = 8;
+  localparam int unsigned TemsRowBits = $clog2(TemsRows);
+  localparam int unsigned ClockBits = $clog2(Lead + kl_tems_out_start(TemsMaxDc, 0) + 1);
 
   typedef logic [TimeBits-1:0] time_t;
   typedef time_t time_by_dc_t[DcValues];
   typedef time_t time_by_edge_t[DcValues*DcValues];
   typedef logic [DcValues-1:0] flag_by_dc_t;
   typedef logic [DcValues-1:0] flags_by_dc_t[DcValues];
+  typedef logic [ClockBits-1:0] clock_t;
+  typedef clock_t clock_by_dc_t[DcValues];
 
   /* verilator coverage_off */  // constant functions, evaluated at elaboration only
   function automatic int unsigned merge_begin(int unsigned dc);
@@ -113,16 +131,33 @@ module kl_cnp_sched
     return table_flags;
   endfunction
 
+  // Cycles from a T-EMS row's accept to the cycle in which its first output is loaded
+  function automatic clock_by_dc_t tems_go_table();
+    clock_by_dc_t table_go;
+    for (int unsigned dc = 0; dc < DcValues; dc++) begin
+      table_go[dc] = '0;
+      if (dc >= MinDc && dc <= TemsMaxDc)
+        table_go[dc] = clock_t'(Lead + kl_tems_out_start(dc, 0) - 2);
+    end
+    return table_go;
+  endfunction
+
   /* verilator coverage_on */
 
+  localparam clock_by_dc_t TemsGo = tems_go_table();
   localparam time_by_dc_t OutFirstStep = out_first_step_table();
   localparam time_by_edge_t OutStep = out_step_table();
   localparam flags_by_dc_t Buffered = buffered_table();
   localparam flag_by_dc_t MergeUFwd = merge_flag_table(1'b0);
   localparam flag_by_dc_t MergeVIn = merge_flag_table(1'b1);
 
-  if (MinDc < 3 || MaxDc > MAX_RW || MaxDc >= DcValues) begin : g_weight_check
-    $error("kl_cnp_sched: row weights must lie in 3 to MAX_RW");
+  if (MinDc < 3 || MaxDc > EMS_MAX_RW || MaxDc > TemsMaxDc || TemsMaxDc > MAX_RW ||
+      TemsMaxDc >= DcValues) begin : g_weight_check
+    $error("kl_cnp_sched: row weights must lie in 3 to EMS_MAX_RW for EMS and MAX_RW for T-EMS");
+  end
+
+  if (Lead / (MSG_LEN * MinDc) + 2 > InRows) begin : g_in_rows_check
+    $error("kl_cnp_sched: more rows can wait for the input port than the kind queue holds");
   end
 
   if (!fwd_output_held()) begin : g_fwd_hold_check
@@ -245,6 +280,30 @@ module kl_cnp_sched
 
   kl_lane_ctl_t beat_q;
   kl_lane_ctl_t out_ctl_q;
+  kl_cnp_kind_t beat_sel_q;
+  kl_cnp_kind_t out_sel_q;
+
+  // Kinds of the rows that hold or wait for the input port, in accept order
+  logic accept;
+  kl_cnp_kind_t [InRows-1:0] in_kind_q;
+  logic [InRowBits:0] in_rows_q;
+  kl_cnp_kind_t in_kind;
+  logic in_row_end;
+
+  // T-EMS rows from their accept to their first output, with the cycle of that output's
+  // load on a free-running clock
+  clock_t clock_q;
+  logic [TemsRows-1:0][RW_BITS-1:0] tems_dc_q;
+  clock_t [TemsRows-1:0] tems_due_q;
+  logic [TemsRows-1:0][PASS_TAG_BITS-1:0] tems_tag_q;
+  logic [TemsRowBits-1:0] tems_wr_ptr_q;
+  logic [TemsRowBits-1:0] tems_in_ptr_q;
+  logic [TemsRowBits-1:0] tems_rd_ptr_q;
+  logic [TemsRowBits:0] tems_rows_q;
+  logic tems_room;
+  logic tems_go;
+  logic tems_in_first;
+  logic tems_beat_next;
 
   // Input side
   store_t in_store;
@@ -259,13 +318,17 @@ module kl_cnp_sched
   kl_cnp_rsv #(
       .Cfg     (Cfg),
       .Lead    (Lead),
-      .TimeBits(TimeBits)
+      .TimeBits(TimeBits),
+      .PortBits(PortBits)
   ) u_rsv (
       .clk        (clk),
       .rst_n      (rst_n),
       .rsv_valid  (rsv_valid),
       .rsv_dc     (rsv_dc),
+      .rsv_kind   (rsv_kind),
       .rsv_ready  (rsv_ready),
+      .tems_fits  (tems_fits),
+      .tems_room  (tems_room),
       .out_go     (out_go),
       .out_ptr    (out_ptr_q),
       .store_valid(store_valid),
@@ -277,13 +340,46 @@ module kl_cnp_sched
       .out_hit    (out_hit)
   );
 
+  assign accept = rsv_valid && rsv_ready;
+  assign tems_accept = accept && rsv_kind == KL_CNP_TEMS;
+
+  // Rows take the input port in accept order. An empty queue reads as EMS.
+  assign in_kind = in_kind_q[0];
+  assign in_row_end = in_ctl.valid && in_ctl.beat == BEAT_BITS'(MSG_LEN - 1) &&
+      in_ctl.edge_idx == in_ctl.dc - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_kind_q <= '0;
+      in_rows_q <= '0;
+    end else begin
+      kl_cnp_kind_t [InRows-1:0] kinds;
+      logic [InRowBits:0] rows;
+      kinds = in_kind_q;
+      rows  = in_rows_q;
+      if (in_row_end && rows != '0) begin
+        kinds = {KL_CNP_EMS, kinds[InRows-1:1]};
+        rows  = rows - 1'b1;
+      end
+      if (accept && rows < (InRowBits + 1)'(InRows)) begin
+        kinds[rows[InRowBits-1:0]] = rsv_kind;
+        rows = rows + 1'b1;
+      end
+      in_kind_q <= kinds;
+      in_rows_q <= rows;
+    end
+  end
+
   // Input. The RAM writes of a message take place on its last beat, and their
-  // controls are decoded from the beat before it and registered.
+  // controls are decoded from the beat before it and registered. A T-EMS row's beats
+  // write nothing here.
   assign in_store = in_ptr_q;
   assign in_dc = store_dc[in_store];
-  assign in_first = in_ctl.valid && in_ctl.beat == '0 && in_ctl.edge_idx == '0;
-  assign in_before_last = in_ctl.valid && in_ctl.beat == BEAT_BITS'(MSG_LEN - 2);
-  assign in_last = in_ctl.valid && in_ctl.beat == BEAT_BITS'(MSG_LEN - 1);
+  assign in_first = in_ctl.valid && in_ctl.beat == '0 && in_ctl.edge_idx == '0 &&
+      in_kind == KL_CNP_EMS;
+  assign in_before_last = in_ctl.valid && in_ctl.beat == BEAT_BITS'(MSG_LEN - 2) &&
+      in_kind == KL_CNP_EMS;
+  assign in_last = in_ctl.valid && in_ctl.beat == BEAT_BITS'(MSG_LEN - 1) && in_kind == KL_CNP_EMS;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -313,6 +409,37 @@ module kl_cnp_sched
         store_offset_q[in_store] <= in_offset;
       end
       if (in_last && in_ctl.edge_idx == in_dc - 1'b1) in_ptr_q <= store_after(in_ptr_q);
+    end
+  end
+
+  // T-EMS rows: the tag is taken on the first input beat, and the row leaves the queue
+  // when its first output is loaded
+  assign tems_room = tems_rows_q < (TemsRowBits + 1)'(TemsRows);
+  assign tems_in_first = in_ctl.valid && in_ctl.beat == '0 && in_ctl.edge_idx == '0 &&
+      in_kind == KL_CNP_TEMS;
+  assign tems_go = tems_rows_q != '0 && clock_q == tems_due_q[tems_rd_ptr_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clock_q       <= '0;
+      tems_dc_q     <= '0;
+      tems_due_q    <= '0;
+      tems_tag_q    <= '0;
+      tems_wr_ptr_q <= '0;
+      tems_in_ptr_q <= '0;
+      tems_rd_ptr_q <= '0;
+      tems_rows_q   <= '0;
+    end else begin
+      clock_q <= clock_q + 1'b1;
+      if (tems_accept) begin
+        tems_dc_q[tems_wr_ptr_q]  <= rsv_dc;
+        tems_due_q[tems_wr_ptr_q] <= clock_q + TemsGo[rsv_dc];
+        tems_wr_ptr_q             <= tems_wr_ptr_q + 1'b1;
+      end
+      if (tems_in_first) tems_tag_q[tems_in_ptr_q] <= in_ctl.tag;
+      if (in_row_end && in_kind == KL_CNP_TEMS) tems_in_ptr_q <= tems_in_ptr_q + 1'b1;
+      if (tems_go) tems_rd_ptr_q <= tems_rd_ptr_q + 1'b1;
+      tems_rows_q <= tems_rows_q + (TemsRowBits + 1)'(tems_accept) - (TemsRowBits + 1)'(tems_go);
     end
   end
 
@@ -521,13 +648,22 @@ module kl_cnp_sched
 
   assign cmd = cmd_next;
 
-  // output control: beat_q describes the cycle after next, out_ctl_q the next one
+  // Output control: beat_q describes the cycle after next, out_ctl_q the next one. A T-EMS
+  // row's edges follow each other in ascending order without a gap.
+  assign tems_beat_next = beat_q.valid && beat_sel_q == KL_CNP_TEMS &&
+      beat_q.beat == BEAT_BITS'(MSG_LEN - 1) && beat_q.edge_idx != beat_q.dc - 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_q    <= '0;
-      out_ctl_q <= '0;
+      beat_q     <= '0;
+      out_ctl_q  <= '0;
+      beat_sel_q <= KL_CNP_EMS;
+      out_sel_q  <= KL_CNP_EMS;
     end else begin
       out_ctl_q <= beat_q;
+      out_sel_q <= beat_sel_q;
+      if (out_go || out_next) beat_sel_q <= KL_CNP_EMS;
+      else if (tems_go) beat_sel_q <= KL_CNP_TEMS;
       if (out_go) begin
         beat_q <= '{
             valid: 1'b1,
@@ -544,6 +680,17 @@ module kl_cnp_sched
             dc: out_q.dc,
             tag: out_q.tag
         };
+      end else if (tems_go) begin
+        beat_q <= '{
+            valid: 1'b1,
+            beat: '0,
+            edge_idx: '0,
+            dc: tems_dc_q[tems_rd_ptr_q],
+            tag: tems_tag_q[tems_rd_ptr_q]
+        };
+      end else if (tems_beat_next) begin
+        beat_q.beat     <= '0;
+        beat_q.edge_idx <= beat_q.edge_idx + 1'b1;
       end else if (beat_q.valid && beat_q.beat == BEAT_BITS'(MSG_LEN - 1)) begin
         beat_q <= '0;
       end else if (beat_q.valid) begin
@@ -553,6 +700,7 @@ module kl_cnp_sched
   end
 
   assign out_ctl = out_ctl_q;
+  assign out_sel = out_sel_q;
 
 `ifndef SYNTHESIS
   logic [RW_BITS-1:0] in_edge_q;
@@ -561,11 +709,25 @@ module kl_cnp_sched
     in_edge_q <= in_ctl.edge_idx;
   end
 
+  // clock of the first input beat of the T-EMS row on the input
+  clock_t tems_in_start;
+  assign tems_in_start = tems_due_q[tems_in_ptr_q] - TemsGo[tems_dc_q[tems_in_ptr_q]] +
+      clock_t'(Lead);
+
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
+
   assert property (@(posedge clk) disable iff (!rst_n)
-    in_ctl.valid |-> store_valid[in_store] && in_ctl.dc == in_dc && in_ctl.edge_idx < in_dc &&
+    in_ctl.valid && in_kind == KL_CNP_EMS |-> in_rows_q != '0 && store_valid[in_store] &&
+      in_ctl.dc == in_dc && in_ctl.edge_idx < in_dc &&
       store_age[in_store] == time_t'(Lead + 1) + time_t'({in_ctl.edge_idx, in_ctl.beat}))
-  else $error("kl_cnp_sched: input beat outside a reserved row's input slot");
+  else $error("kl_cnp_sched: input beat outside a reserved EMS row's input slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_ctl.valid && in_kind == KL_CNP_TEMS |->
+      {1'b0, tems_in_ptr_q - tems_rd_ptr_q} < tems_rows_q &&
+      in_ctl.dc == tems_dc_q[tems_in_ptr_q] && in_ctl.edge_idx < in_ctl.dc &&
+      clock_q == tems_in_start + clock_t'({in_ctl.edge_idx, in_ctl.beat}))
+  else $error("kl_cnp_sched: input beat outside a reserved T-EMS row's input slot");
 
   assert property (@(posedge clk) disable iff (!rst_n)
     store_valid[in_store] && store_age[in_store] > time_t'(Lead) &&
@@ -573,8 +735,28 @@ module kl_cnp_sched
   else $error("kl_cnp_sched: input beat of a reserved row missing");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_next.out_load |-> !beat_q.valid || beat_q.beat == BEAT_BITS'(MSG_LEN - 1))
+    in_kind == KL_CNP_TEMS && in_rows_q != '0 && clock_q - tems_in_start <
+      clock_t'({tems_dc_q[tems_in_ptr_q], BEAT_BITS'(0)}) |-> in_ctl.valid)
+  else $error("kl_cnp_sched: input beat of a reserved T-EMS row missing");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(accept && in_rows_q == (InRowBits + 1)'(InRows)) &&
+      !(tems_accept && tems_rows_q == (TemsRowBits + 1)'(TemsRows)))
+  else $error("kl_cnp_sched: row queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_next.out_load |-> !beat_q.valid || (beat_q.beat == BEAT_BITS'(MSG_LEN - 1) &&
+      !tems_beat_next))
   else $error("kl_cnp_sched: output port collision");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tems_go |-> !cmd_next.out_load && (!beat_q.valid || (beat_q.beat == BEAT_BITS'(MSG_LEN - 1) &&
+      !tems_beat_next)))
+  else $error("kl_cnp_sched: output port claimed by both kinds");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tems_rows_q != '0 |-> tems_due_q[tems_rd_ptr_q] - clock_q <= TemsGo[TemsMaxDc])
+  else $error("kl_cnp_sched: T-EMS row passed its output time");
 
   assert property (@(posedge clk) disable iff (!rst_n)
     in_cmd_q.fifo_push || in_cmd_q.bwd_wr || in_cmd_q.merge_wr || in_cmd_q.tail |->

@@ -20,7 +20,14 @@ rtl/kl_perm_scale.sv
 rtl/kl_perm.sv
 // check-node processors
 rtl/kl_cnp_pkg.sv
+rtl/kl_tems_pkg.sv
 rtl/kl_ecn.sv
+rtl/kl_tems_min.sv
+rtl/kl_tems_lane.sv
+rtl/kl_tems_xcol.sv
+rtl/kl_tems_out.sv
+rtl/kl_tems.sv
+rtl/kl_tems_sched.sv
 rtl/kl_cnp_rsv.sv
 rtl/kl_cnp_sched.sv
 rtl/kl_cnp_proc.sv

@@ -2,6 +2,7 @@
 rtl/kl_pkg.sv
 rtl/kl_ram_pkg.sv
 rtl/kl_cnp_pkg.sv
+rtl/kl_tems_pkg.sv
 rtl/kl_layer_pkg.sv
 rtl/kl_ram_sp.sv
 rtl/kl_ram_1r1w.sv
@@ -19,6 +20,12 @@ rtl/kl_vnu.sv
 rtl/kl_perm_scale.sv
 rtl/kl_perm.sv
 rtl/kl_ecn.sv
+rtl/kl_tems_min.sv
+rtl/kl_tems_lane.sv
+rtl/kl_tems_xcol.sv
+rtl/kl_tems_out.sv
+rtl/kl_tems.sv
+rtl/kl_tems_sched.sv
 rtl/kl_cnp_rsv.sv
 rtl/kl_cnp_sched.sv
 rtl/kl_cnp_proc.sv
