@@ -1,5 +1,5 @@
 """Bit-exact model of Klatovy-LDPC."""
 
-from . import channel, code, decoder, ems, fft_spa, gf
+from . import channel, code, decoder, ems, fft_spa, gf, tems
 
-__all__ = ["channel", "code", "decoder", "ems", "fft_spa", "gf"]
+__all__ = ["channel", "code", "decoder", "ems", "fft_spa", "gf", "tems"]

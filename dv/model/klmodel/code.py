@@ -18,6 +18,7 @@ PARITY = 7
 SINGULAR = 8
 RATE_MATCH = 9
 BUSY = 10
+CHECK_NODE = 11
 
 REASON_NAMES = {
     ACCEPTED: "ACCEPTED",
@@ -31,14 +32,24 @@ REASON_NAMES = {
     SINGULAR: "SINGULAR",
     RATE_MATCH: "RATE_MATCH",
     BUSY: "BUSY",
+    CHECK_NODE: "CHECK_NODE",
 }
+
+# check-node kinds, as the code files name them and as CODE_CNP.KIND encodes them
+EMS = "ems"
+TEMS = "tems"
+KINDS = (EMS, TEMS)
+CNP_OFFSET_EN = 1 << 8
+CNP_OFFSET_SHIFT = 16
 
 CIRCULANTS = (16, 32, 48, 64)
 MAX_NB = 24
 MAX_MB = 12
 MAX_N = 384
 MIN_ROW_WEIGHT = 3
-MAX_ROW_WEIGHT = 12
+MAX_ROW_WEIGHT = 24
+EMS_MAX_ROW_WEIGHT = 12
+MAX_OFFSET = 255
 MAX_COLUMN_WEIGHT = 3
 TABLE_ENTRIES = MAX_COLUMN_WEIGHT * MAX_NB
 
@@ -50,7 +61,9 @@ CODE_DIR = Path(__file__).resolve().parents[2] / "tests" / "cases" / "codes"
 
 
 class Code:
-    def __init__(self, z, nb, mb, entries, punct=0, shorten=0, k0=(0, 0, 0, 0), name=None, count=None):
+    def __init__(
+        self, z, nb, mb, entries, punct=0, shorten=0, k0=(0, 0, 0, 0), name=None, count=None, kind=EMS, offset=None
+    ):
         self.z = int(z)
         self.nb = int(nb)
         self.mb = int(mb)
@@ -59,6 +72,12 @@ class Code:
         self.k0 = tuple(int(value) for value in k0)
         self.entries = [tuple(int(field) for field in entry) for entry in entries]
         self.name = name
+        self.kind = kind
+        self.offset = None if offset is None else int(offset)
+        if kind not in KINDS:
+            raise ValueError(f"kind must be one of {KINDS}, got {kind!r}")
+        if self.offset is not None and not 0 <= self.offset <= MAX_OFFSET:
+            raise ValueError(f"offset = {self.offset} does not fit CODE_CNP.OFFSET")
 
         # CODE_COUNT as software writes it. Without one, more than 2 nb entries give their number
         # and fewer are an error, as they were when every code had 2 nb entries.
@@ -91,6 +110,18 @@ class Code:
     @property
     def entry_count(self):
         return self.count or 2 * self.nb
+
+    @property
+    def cnp(self):
+        """The CODE_CNP word: KIND, OFFSET_EN and OFFSET."""
+        word = int(self.kind == TEMS)
+        if self.offset is not None:
+            word |= CNP_OFFSET_EN | self.offset << CNP_OFFSET_SHIFT
+        return word
+
+    def job_offset(self, cnp_offset):
+        """The offset a decode of this code takes at descriptor read."""
+        return cnp_offset if self.offset is None else self.offset
 
     # sizes
     @property
@@ -167,6 +198,9 @@ class Code:
 
         if self.punct + self.shorten >= self.k or any(value >= self.buf_len for value in self.k0):
             return RATE_MATCH
+
+        if self.kind == EMS and np.any(row_weight > EMS_MAX_ROW_WEIGHT):
+            return CHECK_NODE
 
         return ACCEPTED
 
@@ -314,6 +348,8 @@ class Code:
             "shorten": self.shorten,
             "k0": list(self.k0),
             **({"count": self.count} if self.count else {}),
+            **({"kind": self.kind} if self.kind != EMS else {}),
+            **({"offset": self.offset} if self.offset is not None else {}),
             "entries": [list(entry) for entry in self.entries],
         }
 
@@ -329,12 +365,15 @@ class Code:
             k0=data.get("k0", (0, 0, 0, 0)),
             name=data.get("name"),
             count=data.get("count"),
+            kind=data.get("kind", EMS),
+            offset=data.get("offset"),
         )
 
     def __repr__(self):
         return (
             f"Code({self.name or ''} Z={self.z} nb={self.nb} mb={self.mb} P={self.punct} S={self.shorten} "
-            f"entries={len(self.entries)})"
+            f"entries={len(self.entries)}{' T-EMS' if self.kind == TEMS else ''}"
+            f"{'' if self.offset is None else f' offset={self.offset}'})"
         )
 
 

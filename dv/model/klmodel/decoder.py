@@ -2,7 +2,8 @@
 
 import numpy as np
 
-from . import ems, gf
+from . import ems, gf, tems
+from .code import TEMS
 
 N_M = ems.N_M
 MAX_ITER = 30
@@ -10,6 +11,9 @@ MAX_ITER = 30
 
 def decode(code, llr, iter_limit, offset, trace=False):
     """Decode soft LLRs (frames, N, 6); returns decisions (frames, N), iterations and syndrome weights.
+
+    The check node follows the code's kind. offset is the job's, which prices the symbols missing
+    from every stored message and, in EMS rows, the fillers of the ECNs.
 
     With trace set, a fourth result holds for every frame a list of its
     iterations, each a dict with the iteration's decisions and syndrome weight
@@ -72,7 +76,10 @@ def decode(code, llr, iter_limit, offset, trace=False):
                 second,
             )
             p_sym = gf.MUL[v_sym, layer["coef"][:, None]]
-            c_sym, c_cost, c_found = ems.check_node(p_sym, v_cost, offset)
+            if code.kind == TEMS:
+                c_sym, c_cost, c_found = tems.check_node(p_sym, v_cost)
+            else:
+                c_sym, c_cost, c_found = ems.check_node(p_sym, v_cost, offset)
             c_sym = gf.DIV[c_sym, layer["coef"][:, None]]
 
             slot = layer["slot"]

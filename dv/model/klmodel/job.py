@@ -6,7 +6,7 @@ from dataclasses import dataclass, replace
 import numpy as np
 
 from . import decoder, encoder, ratematch
-from .code import ACCEPTED, BUSY, TABLE_ENTRIES, Code
+from .code import ACCEPTED, BUSY, KINDS, TABLE_ENTRIES, Code
 from .harq import Harq
 
 # register map
@@ -30,6 +30,7 @@ CODE_K0_23 = 0x050
 CODE_CTRL = 0x054
 CODE_STATUS = 0x058
 CODE_COUNT = 0x05C
+CODE_CNP = 0x060
 CODE_ENTRY = 0x100
 CODE_ENTRY_HIGH = 0x300
 LOW_ENTRIES = 48
@@ -47,7 +48,7 @@ CPL_HEAD = 0x28C
 CPL_TAIL = 0x290
 CPL_CTRL = 0x294
 
-ID_VALUE = 0x4B4C0102
+ID_VALUE = 0x4B4C0103
 DEF_ITER_RESET = 10
 CNP_OFFSET_RESET = 3
 
@@ -290,6 +291,7 @@ class CodeTable:
         self.rm = [0] * CODES
         self.k0 = [[0, 0] for _ in range(CODES)]
         self.count = [0] * CODES
+        self.cnp = [0] * CODES
         self.entries = [[0] * TABLE_ENTRIES for _ in range(CODES)]
         self.valid = [False] * CODES
         self.reason = [0] * CODES
@@ -321,7 +323,19 @@ class CodeTable:
         count = _field(self.count[index], 0, 7)
         words = self.entries[index][: min(count or 2 * nb, TABLE_ENTRIES)]
         entries = [(_field(w, 0, 4), _field(w, 8, 5), _field(w, 16, 6), _field(w, 24, 6)) for w in words]
-        return Code(z, nb, mb, entries, punct=_field(rm, 0, 9), shorten=_field(rm, 16, 9), k0=k0, count=count)
+        cnp = self.cnp[index]
+        return Code(
+            z,
+            nb,
+            mb,
+            entries,
+            punct=_field(rm, 0, 9),
+            shorten=_field(rm, 16, 9),
+            k0=k0,
+            count=count,
+            kind=KINDS[_field(cnp, 0, 1)],
+            offset=_field(cnp, 16, 8) if _field(cnp, 8, 1) else None,
+        )
 
     def commit(self, index, name=None):
         if self.locked(index):
@@ -342,6 +356,7 @@ class CodeTable:
             self.dim[index], self.rm[index], k0_01, k0_23, entries = code_register_values(code)
             self.k0[index] = [k0_01, k0_23]
             self.count[index] = code.count
+            self.cnp[index] = code.cnp
             self.entries[index][: len(entries)] = entries
         return self.commit(index, code.name)
 
@@ -370,6 +385,7 @@ class Registers:
         CODE_K0_23: 0,
         CODE_STATUS: 0,
         CODE_COUNT: 0,
+        CODE_CNP: 0,
         CPL_BASE_LO: 0,
         CPL_BASE_HI: 0,
         CPL_SIZE: 1,
@@ -396,6 +412,7 @@ class Registers:
         CODE_K0_01: 0x0FFF_0FFF,
         CODE_K0_23: 0x0FFF_0FFF,
         CODE_COUNT: 0x7F,
+        CODE_CNP: 0x00FF_0101,
     }
     ENTRY_MASK = 0x3F3F_1F0F
     RING_MASKS = {RING_BASE_LO: 0xFFFF_FFE0, RING_BASE_HI: 0xFFFF_FFFF, RING_SIZE: 0xF, RING_HEAD: 0x7FFF, RING_CTRL: 0x1}
@@ -436,6 +453,8 @@ class Registers:
             return table.rm, select
         if address == CODE_COUNT:
             return table.count, select
+        if address == CODE_CNP:
+            return table.cnp, select
         return table.k0[select], 0 if address == CODE_K0_01 else 1
 
     def read(self, address):
@@ -564,7 +583,7 @@ class JobModel:
 
         soft = ratematch.to_soft(code, slot_values)
         iter_limit = desc.iter_limit or self.def_iter
-        decisions, iterations, weight = decoder.decode(code, soft, iter_limit, self.cnp_offset)
+        decisions, iterations, weight = decoder.decode(code, soft, iter_limit, code.job_offset(self.cnp_offset))
         decisions, iterations, weight = decisions[0], int(iterations[0]), int(weight[0])
 
         output_bytes = ratematch.pack_symbols(decisions[code.info_index()])

@@ -32,7 +32,7 @@ def test_commit_reason(name):
 
 def test_every_reason_has_an_illegal_code():
     reasons = {codes.expected_reason(name) for name in codes.names() if name.startswith("bad_")}
-    assert reasons == set(range(codes.DIMENSIONS, codes.RATE_MATCH + 1))
+    assert reasons == set(range(codes.DIMENSIONS, codes.RATE_MATCH + 1)) | {codes.CHECK_NODE}
 
 
 @pytest.mark.parametrize("name", GOOD)

@@ -13,20 +13,23 @@ DIMENSIONS = 1
 BUSY = 10
 
 INDEX = 5
+OWN_OFFSET = 1 << 8 | 6 << 16
 
 
 def status(valid=0, busy=0, reason=0):
     return valid * VALID | busy * BUSY_BIT | reason << 4
 
 
-def program(regs, index, code, count=None):
-    """Writes every register of a code except CODE_COUNT, which only a count given here writes."""
+def program(regs, index, code, count=None, cnp=None):
+    """Writes every register of a code except CODE_COUNT and CODE_CNP, which only a value given here writes."""
     regs.write(job.CODE_SEL, index)
     dim, rm, k0_01, k0_23, entries = job.code_register_values(code)
     for address, value in ((job.CODE_DIM, dim), (job.CODE_RM, rm), (job.CODE_K0_01, k0_01), (job.CODE_K0_23, k0_23)):
         regs.write(address, value)
     if count is not None:
         regs.write(job.CODE_COUNT, count)
+    if cnp is not None:
+        regs.write(job.CODE_CNP, cnp)
     for entry, value in enumerate(entries):
         regs.write(job.entry_address(entry), value)
     regs.write(job.CODE_CTRL, job.CODE_COMMIT)
@@ -34,7 +37,7 @@ def program(regs, index, code, count=None):
 
 
 def register_image(regs):
-    addresses = [job.CODE_DIM, job.CODE_RM, job.CODE_K0_01, job.CODE_K0_23, job.CODE_COUNT]
+    addresses = [job.CODE_DIM, job.CODE_RM, job.CODE_K0_01, job.CODE_K0_23, job.CODE_COUNT, job.CODE_CNP]
     addresses += [job.entry_address(entry) for entry in range(codes.TABLE_ENTRIES)]
     return {address: regs.read(address) for address in addresses}
 
@@ -46,10 +49,10 @@ def scribble(regs):
 
 @pytest.fixture
 def weight3_loaded():
-    """w3_c1 committed at INDEX, with CODE_COUNT = 66."""
+    """w3_c1 committed at INDEX, with CODE_COUNT = 66 and an offset of its own in CODE_CNP."""
     regs = job.Registers()
     code = codes.load("w3_c1")
-    assert program(regs, INDEX, code, count=len(code.entries)) == status(valid=1)
+    assert program(regs, INDEX, code, count=len(code.entries), cnp=OWN_OFFSET) == status(valid=1)
     return regs
 
 
@@ -57,7 +60,7 @@ def weight3_loaded():
 def test_invalidate_keeps_every_code_register(weight3_loaded):
     regs = weight3_loaded
     before = register_image(regs)
-    assert before[job.CODE_COUNT] == 66
+    assert before[job.CODE_COUNT] == 66 and before[job.CODE_CNP] == OWN_OFFSET
     regs.write(job.CODE_CTRL, job.CODE_INVALIDATE)
     assert regs.read(job.CODE_STATUS) == status()
     assert not regs.read(job.CODE_VALID) >> INDEX & 1

@@ -2,7 +2,7 @@
 import numpy as np
 import pytest
 
-from klmodel import channel, code as codes, decoder, ems, gf, galois_ref
+from klmodel import channel, code as codes, decoder, ems, gf, galois_ref, tems
 
 GOOD = ["n192_r12", "n384_r13", "n384_r56", "n288_r23"]
 
@@ -52,7 +52,12 @@ def decode_by_edges(this, llr, iter_limit, offset):
                 syms.append(gf.mul(sym, h[check, v]))
                 costs.append(cost)
             dc = len(edges) // z
-            out = ems.check_node(np.array(syms).reshape(z, dc, 16), np.array(costs).reshape(z, dc, 16), offset)
+            syms = np.array(syms).reshape(z, dc, 16)
+            costs = np.array(costs).reshape(z, dc, 16)
+            if this.kind == codes.TEMS:
+                out = tems.check_node(syms, costs)
+            else:
+                out = ems.check_node(syms, costs, offset)
             for index, (check, v) in enumerate(edges):
                 k = index % dc
                 row = index // dc

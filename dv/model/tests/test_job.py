@@ -171,7 +171,7 @@ def test_iteration_limit_from_def_iter():
 
 def test_register_reset_values_and_masks():
     regs = Registers()
-    assert regs.read(job.ID) == 0x4B4C0102
+    assert regs.read(job.ID) == 0x4B4C0103
     assert regs.read(job.STATUS) == 1
     assert regs.read(job.DEF_ITER) == 10 and regs.read(job.CNP_OFFSET) == 3
     assert regs.read(job.IRQ_COALESCE) == 1 and regs.read(job.CPL_SIZE) == 1
@@ -201,15 +201,17 @@ def test_ring_registers_locked_while_enabled():
     assert regs.read(job.RING_SIZE + ring) == 4 and regs.read(job.RING_BASE_LO + ring) == 0
 
 
-def program(regs, index, code, count=None):
+def program(regs, index, code, count=None, cnp=None):
     """Loads a code into table slot index through the registers and commits it. CODE_COUNT is
-    left alone for a code whose count is 0, unless a count is given."""
+    left alone for a code whose count is 0, unless a count is given, and CODE_CNP is the code's
+    own unless cnp is given."""
     regs.write(job.CODE_SEL, index)
     dim, rm, k0_01, k0_23, entries = job.code_register_values(code)
     for address, value in ((job.CODE_DIM, dim), (job.CODE_RM, rm), (job.CODE_K0_01, k0_01), (job.CODE_K0_23, k0_23)):
         regs.write(address, value)
     if count is not None or code.count:
         regs.write(job.CODE_COUNT, code.count if count is None else count)
+    regs.write(job.CODE_CNP, code.cnp if cnp is None else cnp)
     for entry, value in enumerate(entries):
         regs.write(job.entry_address(entry), value)
     regs.write(job.CODE_CTRL, job.CODE_COMMIT)

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Generates the test codes in codes/*.json, the decoder codes of column weight 2 and 3 and the illegal ones."""
+"""Generates the test codes in codes/*.json: decoder codes of column weight 2 and 3, T-EMS codes and illegal ones."""
 
 import argparse
 import json
@@ -88,6 +88,56 @@ BASES = {
         "punct": 32, "shorten": 16,
         "no_four_cycles": True,
     },
+    # T-EMS codes, drawn after the others so that their files stay as they were
+    "t_n384_r56_w3": {
+        "z": 16, "nb": 24, "mb": 4,
+        "info_rows": [(1, 2, 3), (0, 2, 3), (0, 1, 3), (0, 1, 2)] * 5,
+        "punct": 0, "shorten": 0,
+        "walk_len": 4, "coef_walk_len": 3, "shift_trials": 40, "no_four_cycles": True,
+        "kind": "tems", "offset": 2,
+    },
+    # rows 0 and 1 hold every information column, so 4-cycles cannot all be avoided
+    "t_n384_rw22": {
+        "z": 16, "nb": 24, "mb": 4,
+        "info_rows": [(0, 1, 2), (0, 1, 3)] * 10,
+        "punct": 0, "shorten": 0,
+        "walk_len": 4, "coef_walk_len": 3, "shift_trials": 40,
+        "kind": "tems",
+    },
+    "t_n384_r56_ps": {
+        "z": 16, "nb": 24, "mb": 4,
+        "info_rows": [(0, 1, 2), (1, 2, 3), (0, 2, 3), (0, 1, 3)] * 2
+        + [(0, 2), (1, 3), (0, 1), (2, 3), (0, 3), (1, 2)] * 2,
+        "punct": 16, "shorten": 32,
+        "walk_len": 4, "coef_walk_len": 3, "shift_trials": 40, "no_four_cycles": True,
+        "kind": "tems", "offset": 3,
+    },
+    "t_n192_rw3": {
+        "z": 32, "nb": 6, "mb": 3,
+        "info_rows": [(1, 2), (0, 1, 2), (1, 2)],
+        "punct": 0, "shorten": 0,
+        "no_four_cycles": True,
+        "kind": "tems",
+    },
+    "t_n384_z64": {
+        "z": 64, "nb": 6, "mb": 3,
+        "info_rows": [(0, 1, 2)] * 3,
+        "punct": 0, "shorten": 0,
+        "no_four_cycles": True,
+        "kind": "tems", "offset": 5,
+    },
+}
+
+# codes that reuse another's matrix under a new name, with the fields that change
+COPIES = {
+    "t_n192_r12": ("n192_r12", {"kind": "tems"}),
+}
+
+# refused for their check node: an accepted code's matrix under other CODE_CNP settings
+CHECK_NODE = 11
+REFUSED_COPIES = {
+    "bad_check_node_r56_w3": ("t_n384_r56_w3", {"kind": None, "offset": None}, CHECK_NODE),
+    "bad_check_node_rw22_offset": ("t_n384_rw22", {"kind": None, "offset": 4}, CHECK_NODE),
 }
 
 
@@ -264,6 +314,9 @@ def design(name, base, rng, shift_trials, coef_trials):
     # CODE_COUNT stays 0 where it would be 2 nb, as software of column weight 2 leaves it
     if len(entries) > 2 * nb:
         data["count"] = len(entries)
+    for key in ("kind", "offset"):
+        if key in base:
+            data[key] = base[key]
     data.update(entries=entries, refuse=0)
     return data, stats
 
@@ -327,11 +380,14 @@ def illegal_codes():
     weight["entries"].sort()
     codes["bad_column_weight"] = weight, 4
 
-    # ROW_WEIGHT
+    # ROW_WEIGHT for either kind, and rows of 13 and 16 in an EMS code for CHECK_NODE
     low = dual_diagonal_code(16, 6, 3, [(0, 1), (0, 1), (0, 1)])
     codes["bad_row_weight_2"] = low, 5
-    high = dual_diagonal_code(16, 18, 3, [(0, 1)] * 10 + [(0, 2)] * 1 + [(1, 2)] * 4)
-    codes["bad_row_weight_13"] = high, 5
+    codes["bad_row_weight_2_tems"] = dict(low, kind="tems"), 5
+    high = lambda: dual_diagonal_code(16, 18, 3, [(0, 1)] * 10 + [(0, 2)] * 1 + [(1, 2)] * 4)
+    codes["bad_row_weight_13"] = high(), CHECK_NODE
+    # a lower-numbered reason wins over CHECK_NODE
+    codes["bad_rate_match_rw13"] = dict(high(), punct=128, shorten=128), 9
 
     # ENTRY
     zero = base()
@@ -410,35 +466,77 @@ def illegal_codes():
     for name, (data, reason) in codes.items():
         if "count" not in data and len(data["entries"]) != 2 * data["nb"]:
             data["count"] = len(data["entries"])
-        if "count" in data:
-            data = {key: data[key] for key in ("z", "nb", "mb", "punct", "shorten", "k0", "count", "entries")}
+        if "count" in data or "kind" in data:
+            data = {key: data[key] for key in ("z", "nb", "mb", "punct", "shorten", "k0", "count", "kind", "entries")
+                    if key in data}
         result[name] = dict(data, name=name, refuse=reason)
     return result
 
 
-def write(name, data):
+def ordered(data):
+    """The fields of a code file in their usual order."""
+    keys = ("name", "z", "nb", "mb", "punct", "shorten", "k0", "count", "kind", "offset", "entries", "refuse")
+    return {key: data[key] for key in keys if data.get(key) is not None}
+
+
+def copied(source, name, changes, refuse=0):
+    data = dict(source, name=name, refuse=refuse)
+    data.update(changes)
+    return ordered(data)
+
+
+def check_with_galois(data, rng, frames=20):
+    """Fails unless the parity part is invertible and H times every encoded codeword is zero."""
+    z, nb, mb = data["z"], data["nb"], data["mb"]
+    h = GF.Zeros((mb * z, nb * z))
+    position = np.arange(z)
+    for row, col, shift, coef in data["entries"]:
+        h[row * z + position, col * z + (position + shift) % z] = coef
+    k = (nb - mb) * z
+    parity = np.linalg.inv(h[:, k:])
+    info = GF(rng.integers(0, 64, (k, frames)))
+    info[k - data["shorten"] : k] = 0
+    words = np.concatenate([info, -(parity @ (h[:, :k] @ info))])
+    if np.any(h @ words != 0):
+        raise AssertionError(f"{data['name']}: H c is not zero")
+
+
+def write(name, data, folder=OUT_DIR):
     text = json.dumps(data, indent=None, separators=(", ", ": "))
     # one entry a line keeps diffs readable
     text = text.replace("[[", "[\n    [").replace("], [", "],\n    [").replace("]], ", "]\n  ], ")
-    (OUT_DIR / f"{name}.json").write_text(text + "\n")
+    (folder / f"{name}.json").write_text(text + "\n")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--shift-trials", type=int, default=300)
     parser.add_argument("--coef-trials", type=int, default=3000)
+    parser.add_argument("--out", type=Path, default=OUT_DIR, help="folder of the code files")
     args = parser.parse_args()
 
-    OUT_DIR.mkdir(exist_ok=True)
+    args.out.mkdir(exist_ok=True)
     rng = np.random.default_rng(SEED)
+    checks = np.random.default_rng(SEED + 1)
+    legal = {}
     for name, base in BASES.items():
         data, stats = design(name, base, rng, args.shift_trials, args.coef_trials)
-        write(name, data)
+        legal[name] = data
         girth = stats["girth"] or f"over {2 * (len(stats['walks']) + 1)}"
         print(f"{name}: Tanner girth {girth}, zero-voltage walks by length {stats['walks']}, "
               f"{stats['bad']} of {stats['short']} short ones carry a codeword")
-    for name, data in illegal_codes().items():
-        write(name, data)
+    for name, (source, changes) in COPIES.items():
+        legal[name] = copied(legal[source], name, changes)
+        print(f"{name}: {source} with {changes}")
+    for name, data in legal.items():
+        check_with_galois(data, checks)
+        write(name, data, args.out)
+
+    refused = illegal_codes()
+    for name, (source, changes, reason) in REFUSED_COPIES.items():
+        refused[name] = copied(legal[source], name, changes, reason)
+    for name, data in refused.items():
+        write(name, data, args.out)
         print(f"{name}: refuse {data['refuse']}")
 
 
