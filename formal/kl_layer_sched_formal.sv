@@ -9,11 +9,14 @@ module kl_layer_sched_formal
     // slots from this number up are never loaded
     parameter int unsigned Slots = DEC_SLOTS,
     parameter bit Aborts = 1'b1,
+    // check-node kind of every frame, T-EMS when set
+    parameter bit Tems = 1'b0,
     // block rows of each column of the only code loaded, or any code when zero
     parameter logic [Columns*Layers-1:0] Code = '0,
     // One frame in slot 0 from cycle 2, the CNP taking every row that fits, and no
     // convergence, so that there is one trace. By cycle ReachBy it must have held a pass on
-    // each other half of a weight-3 edge. Zero leaves the environment free.
+    // each other half of a weight-3 edge and read a message that a pass wrote. Zero leaves
+    // the environment free.
     parameter int unsigned ReachBy = 0
 ) (
     input logic                                                 clk,
@@ -35,16 +38,24 @@ module kl_layer_sched_formal
   // the VNU answers a decision read 26 cycles after its first beat
   localparam int unsigned VnuDelay = OUT_DEC_WRITE_AT - 1 - (OUT_LLR_READ_AT + 2);
 
+  localparam kl_cnp_kind_t Kind = Tems ? KL_CNP_TEMS : KL_CNP_EMS;
+
   typedef logic [Layers-1:0] rows_t;
   typedef kl_cd_t by_dc_t[DcSlots];
   typedef kl_cd_t by_edge_t[DcSlots*DcSlots];
 
+  // earliest and latest output start of a row, whatever the kind's edge order
   function automatic by_dc_t first_out_table();
     by_dc_t table_out;
     for (int unsigned dc = 0; dc < DcSlots; dc++) begin
       table_out[dc] = '0;
-      if (dc >= KL_CFG.min_row_weight && dc <= MaxDc)
-        table_out[dc] = CD_BITS'(kl_cnp_out_start(dc, dc - 1));
+      if (dc >= KL_CFG.min_row_weight && dc <= MaxDc) begin
+        table_out[dc] = '1;
+        for (int unsigned k = 0; k < dc; k++) begin
+          if (kl_kind_out_start(Kind, dc, k) < table_out[dc])
+            table_out[dc] = CD_BITS'(kl_kind_out_start(Kind, dc, k));
+        end
+      end
     end
     return table_out;
   endfunction
@@ -53,8 +64,12 @@ module kl_layer_sched_formal
     by_dc_t table_out;
     for (int unsigned dc = 0; dc < DcSlots; dc++) begin
       table_out[dc] = '0;
-      if (dc >= KL_CFG.min_row_weight && dc <= MaxDc)
-        table_out[dc] = CD_BITS'(kl_cnp_out_start(dc, 0));
+      if (dc >= KL_CFG.min_row_weight && dc <= MaxDc) begin
+        for (int unsigned k = 0; k < dc; k++) begin
+          if (kl_kind_out_start(Kind, dc, k) > table_out[dc])
+            table_out[dc] = CD_BITS'(kl_kind_out_start(Kind, dc, k));
+        end
+      end
     end
     return table_out;
   endfunction
@@ -66,7 +81,7 @@ module kl_layer_sched_formal
       for (int unsigned k = 0; k < DcSlots; k++) begin
         table_out[dc*DcSlots+k] = '0;
         if (dc >= KL_CFG.min_row_weight && dc <= MaxDc && k < dc) begin
-          table_out[dc*DcSlots+k] = CD_BITS'(LEAD + kl_cnp_out_start(dc, k));
+          table_out[dc*DcSlots+k] = CD_BITS'(LEAD + kl_kind_out_start(Kind, dc, k));
         end
       end
     end
@@ -175,6 +190,7 @@ module kl_layer_sched_formal
       slot_cfg[slot] = '0;
       slot_cfg[slot].job = kl_job_t'(slot);
       slot_cfg[slot].iter_limit = iter_limit_q[slot];
+      slot_cfg[slot].kind = Kind;
       slot_cfg[slot].z = Z_BITS'(LANES);
       slot_cfg[slot].q = Q_BITS'(1);
       slot_cfg[slot].nb = (COL_BITS + 1)'(Columns);
@@ -209,6 +225,7 @@ module kl_layer_sched_formal
   kl_link_t [DEC_SLOTS-1:0] eng_link;
   logic rsv_valid;
   logic [RW_BITS-1:0] rsv_dc;
+  kl_cnp_kind_t rsv_kind;
   logic issue;
   kl_pass_t issue_pass;
   logic [PASS_TAG_BITS-1:0] lookup_tag;
@@ -261,6 +278,7 @@ module kl_layer_sched_formal
       .eng_link     (eng_link),
       .rsv_valid    (rsv_valid),
       .rsv_dc       (rsv_dc),
+      .rsv_kind     (rsv_kind),
       .rsv_ready    (rsv_ready),
       .issue        (issue),
       .issue_pass   (issue_pass),
@@ -436,7 +454,8 @@ module kl_layer_sched_formal
         row_age_q[record]   <= CD_BITS'(1);
       end else if (row_valid_q[record]) begin
         row_age_q[record] <= row_age_q[record] + 1'b1;
-        if (row_age_q[record] == OutAt[{row_dc_q[record], RW_BITS'(0)}] + CD_BITS'(MSG_LEN - 1)) begin
+        if (row_age_q[record] == CD_BITS'(LEAD) + LastOut[row_dc_q[record]] + CD_BITS'(MSG_LEN - 1))
+        begin
           row_valid_q[record] <= 1'b0;
         end
       end
@@ -628,21 +647,24 @@ module kl_layer_sched_formal
 
   logic seen_lo_q;
   logic seen_hi_q;
+  logic seen_read_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      seen_lo_q <= 1'b0;
-      seen_hi_q <= 1'b0;
+      seen_lo_q   <= 1'b0;
+      seen_hi_q   <= 1'b0;
+      seen_read_q <= 1'b0;
     end else begin
-      seen_lo_q <= seen_lo_q || |held_lo;
-      seen_hi_q <= seen_hi_q || |held_hi;
+      seen_lo_q   <= seen_lo_q || |held_lo;
+      seen_hi_q   <= seen_hi_q || |held_hi;
+      seen_read_q <= seen_read_q || chk_fe_read;
     end
   end
 
   if (ReachBy != 0) begin : g_reached
     ls_reached :
     assert property (@(posedge clk) disable iff (!rst_n)
-        cycle_q != 10'(ReachBy) || (seen_lo_q && seen_hi_q));
+        cycle_q != 10'(ReachBy) || (seen_lo_q && seen_hi_q && seen_read_q));
   end
 
 endmodule

@@ -1,5 +1,5 @@
 # Check that the one trace of the kl_layer_sched_w3 build with a single frame holds a pass on the
-# lower and on the higher other half of a weight-3 edge by cycle 200
+# lower and on the higher other half of a weight-3 edge and reads a written message by cycle 200
 [options]
 mode bmc
 depth 204

@@ -1,5 +1,5 @@
-// Layered EMS decoder core, the frame side (kl_layer) around one datapath of intrinsic
-// costs, variable nodes, permutation and check nodes
+// Layered decoder core, the frame side (kl_layer) around one datapath of intrinsic
+// costs, variable nodes, permutation and check nodes of both kinds (EMS and T-EMS)
 module kl_decoder
   import kl_pkg::*;
   import kl_layer_pkg::*;
@@ -53,6 +53,7 @@ module kl_decoder
   kl_cost_t cnp_offset;
   logic rsv_valid;
   logic [RW_BITS-1:0] rsv_dc;
+  kl_cnp_kind_t rsv_kind;
   logic rsv_ready;
   kl_lane_ctl_t cnp_ctl;
   kl_lane_pairs_t cnp_pair;
@@ -119,6 +120,7 @@ module kl_decoder
       .mul_coef         (mul_coef),
       .rsv_valid        (rsv_valid),
       .rsv_dc           (rsv_dc),
+      .rsv_kind         (rsv_kind),
       .rsv_ready        (rsv_ready),
       .cnp_offset       (cnp_offset),
       .cnp_ctl          (cnp_ctl),
@@ -221,6 +223,7 @@ module kl_decoder
       .rst_n    (rst_n),
       .rsv_valid(rsv_valid),
       .rsv_dc   (rsv_dc),
+      .rsv_kind (rsv_kind),
       .rsv_ready(rsv_ready),
       .in_ctl   (cn_in_ctl),
       .in_pair  (cn_in_pair),

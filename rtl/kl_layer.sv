@@ -46,6 +46,7 @@ module kl_layer
     output kl_sym_t                      mul_coef,
     output logic                         rsv_valid,
     output logic           [RW_BITS-1:0] rsv_dc,
+    output kl_cnp_kind_t                 rsv_kind,
     input  logic                         rsv_ready,
     output kl_cost_t                     cnp_offset,
     input  kl_lane_ctl_t                 cnp_ctl,
@@ -73,6 +74,13 @@ module kl_layer
 
   if (Lead != LEAD) begin : g_lead_check
     $error("kl_layer: the CNP lead must be %0d, the front end's depth", LEAD);
+  end
+
+  if (!kl_ram_phases_apart()) begin : g_phase_check
+    $error(
+        "kl_layer: a T-EMS output delay of %0d puts a writeback access on a front end read",
+        KL_CFG.tems_out_delay
+    );
   end
 
   // slot state
@@ -224,6 +232,7 @@ module kl_layer
       .eng_link     (eng_link),
       .rsv_valid    (rsv_valid),
       .rsv_dc       (rsv_dc),
+      .rsv_kind     (rsv_kind),
       .rsv_ready    (rsv_ready),
       .issue        (issue),
       .issue_pass   (issue_pass),

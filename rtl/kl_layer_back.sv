@@ -85,6 +85,7 @@ module kl_layer_back
   localparam int unsigned AtMsgData = AtMsgRead + 1;
   localparam int unsigned AtWrite = OUT_MSG_WRITE_AT;
   localparam int unsigned AtDecHold = 32;
+  localparam int unsigned LayerSlots = 1 << ROW_BITS;
 
   typedef struct packed {
     kl_link_t                 link;
@@ -128,6 +129,7 @@ module kl_layer_back
   place_t dec_place_q;
   /* verilator lint_on UNUSEDSIGNAL */
   place_t place;
+  logic [LayerSlots-1:0] processed_pad;
   place_t place_q;
   place_t write_place_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the writeback uses only some fields of the slot
@@ -219,11 +221,11 @@ module kl_layer_back
       .shorten (place.shorten)
   );
 
-  assign place.uniform = {1'b0, edge_q.link.other_lo} >= (ROW_BITS + 1)'(MAX_MB) ||
-      !processed[edge_q.slot][edge_q.link.other_lo];
-  assign place.uniform2 = !edge_q.link.three ||
-      {1'b0, edge_q.link.other_hi} >= (ROW_BITS + 1)'(MAX_MB) ||
-      !processed[edge_q.slot][edge_q.link.other_hi];
+  // The layer flags are read through a copy padded with zeros to a power of two, so that
+  // no index can pass its end. A link past the last block row then reads as uniform.
+  assign processed_pad = LayerSlots'(processed[edge_q.slot]);
+  assign place.uniform = !processed_pad[edge_q.link.other_lo];
+  assign place.uniform2 = !edge_q.link.three || !processed_pad[edge_q.link.other_hi];
   assign place.ctx = cfg.ctx;
   assign place.offset = cfg.offset;
 

@@ -141,6 +141,7 @@ module kl_layer_jobs
         slot_cfg[slot].ctx <= dec_req.ctx;
         slot_cfg[slot].iter_limit <= dec_req.iter_limit;
         slot_cfg[slot].offset <= dec_req.offset;
+        slot_cfg[slot].kind <= code.cnp_kind;
         slot_cfg[slot].out_addr <= dec_req.out_addr;
         slot_cfg[slot].z <= Z_BITS'(code.z);
         slot_cfg[slot].q <= Q_BITS'(code.z >> BEAT_BITS);

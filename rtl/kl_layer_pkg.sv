@@ -37,7 +37,7 @@ package kl_layer_pkg;
   localparam int unsigned MSG_WRITE_AT = LEAD + OUT_MSG_WRITE_AT;
   localparam int unsigned DEC_WRITE_AT = LEAD + OUT_DEC_WRITE_AT;
 
-  localparam int unsigned CD_BITS = 10;
+  localparam int unsigned CD_BITS = 11;
   typedef logic [CD_BITS-1:0] kl_cd_t;
 
   typedef logic [WORD_BITS-1:0] kl_word_t;
@@ -65,6 +65,7 @@ package kl_layer_pkg;
     logic [CTX_BITS-1:0]               ctx;
     logic [ITER_BITS-1:0]              iter_limit;
     kl_cost_t                          offset;
+    kl_cnp_kind_t                      kind;
     kl_addr_t                          out_addr;
     logic [Z_BITS-1:0]                 z;
     logic [Q_BITS-1:0]                 q;
@@ -83,6 +84,7 @@ package kl_layer_pkg;
     logic [ROW_BITS-1:0]      layer;
     logic [PASS_BITS-1:0]     pass;
     logic [RW_BITS-1:0]       dc;
+    kl_cnp_kind_t             kind;
     logic [ENTRY_BITS-1:0]    base;
     logic [PASS_TAG_BITS-1:0] tag;
   } kl_pass_t;
@@ -118,24 +120,61 @@ package kl_layer_pkg;
     return wide[GF_BITS-1:0];
   endfunction
 
-  // Cycle of an edge's first output beat after the row's first input beat, and the
-  // first and last such cycle of a row of weight dc
+  // First and last output start of a row of weight dc, counted from its first input beat.
+  // The edge order differs between kinds, so we take the earliest and the latest edge. An
+  // EMS row above EMS_MAX_RW never runs and gets 0.
   typedef logic [CD_BITS-1:0] kl_out_table_t[MAX_RW+1];
 
-  function automatic kl_out_table_t kl_first_out_table();
+  function automatic logic kl_kind_takes(kl_cnp_kind_t kind, int unsigned dc);
+    return dc >= KL_CFG.min_row_weight &&
+        dc <= (kind == KL_CNP_TEMS ? KL_CFG.max_row_weight : KL_CFG.ems_max_row_weight);
+  endfunction
+
+  function automatic kl_out_table_t kl_first_out_table(kl_cnp_kind_t kind);
     kl_out_table_t table_out;
     for (int unsigned dc = 0; dc <= MAX_RW; dc++) begin
-      table_out[dc] = dc >= KL_CFG.min_row_weight ? CD_BITS'(kl_cnp_out_start(dc, dc - 1)) : '0;
+      table_out[dc] = '0;
+      if (kl_kind_takes(kind, dc)) begin
+        table_out[dc] = '1;
+        for (int unsigned k = 0; k < dc; k++) begin
+          if (kl_kind_out_start(kind, dc, k) < table_out[dc])
+            table_out[dc] = CD_BITS'(kl_kind_out_start(kind, dc, k));
+        end
+      end
     end
     return table_out;
   endfunction
 
-  function automatic kl_out_table_t kl_last_out_table();
+  function automatic kl_out_table_t kl_last_out_table(kl_cnp_kind_t kind);
     kl_out_table_t table_out;
     for (int unsigned dc = 0; dc <= MAX_RW; dc++) begin
-      table_out[dc] = dc >= KL_CFG.min_row_weight ? CD_BITS'(kl_cnp_out_start(dc, 0)) : '0;
+      table_out[dc] = '0;
+      if (kl_kind_takes(kind, dc)) begin
+        for (int unsigned k = 0; k < dc; k++) begin
+          if (kl_kind_out_start(kind, dc, k) > table_out[dc])
+            table_out[dc] = CD_BITS'(kl_kind_out_start(kind, dc, k));
+        end
+      end
     end
     return table_out;
+  endfunction
+
+  // The front end reads a message half and an LLR context at a fixed phase of every edge
+  // slot, and the writeback's accesses follow the CNP output. EMS outputs start on 16-cycle
+  // boundaries, T-EMS outputs tems_out_delay later, so this returns 0 when either kind
+  // would put a writeback access on the front end's phase of the same single-port RAM.
+  function automatic logic kl_ram_phases_apart();
+    int unsigned out_phase[2];
+    out_phase[0] = 0;
+    out_phase[1] = KL_CFG.tems_out_delay % MSG_LEN;
+    for (int unsigned kind = 0; kind < 2; kind++) begin
+      if ((LEAD + out_phase[kind] + OUT_MSG_WRITE_AT) % MSG_LEN == MSG_READ_AT % MSG_LEN ||
+          (LEAD + out_phase[kind] + OUT_MSG_READ_AT) % MSG_LEN == MSG_READ_AT % MSG_LEN ||
+          (LEAD + out_phase[kind] + OUT_LLR_READ_AT) % MSG_LEN == LLR_READ_AT % MSG_LEN) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   // Halves of the other entries of a column: the lower one is A unless the edge itself is

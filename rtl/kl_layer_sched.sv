@@ -1,8 +1,9 @@
 // Pass scheduler of the decoder. Each decoder slot walks its frame's layers in order, a
 // layer being Z/16 row passes, and keeps one countdown per layer to the landing of its
-// last message write in flight. A slot's next pass is ready once every edge slot will read
-// its other one or two halves after the writes of their layers have landed, and once its
-// first decision write falls after the previous iteration's syndrome pass. The two slots alternate at layer
+// last message write in flight, timed by the output tables of the slot's check-node kind.
+// A slot's next pass is ready once every edge slot will read its other one or two halves
+// after the writes of their layers have landed, and once its first decision write falls
+// after the previous iteration's syndrome pass. The two slots alternate at layer
 // boundaries, and a pass issues on a 16-cycle boundary when the CNP takes its reservation.
 module kl_layer_sched
   import kl_pkg::*;
@@ -30,6 +31,7 @@ module kl_layer_sched
     input  kl_link_t     [    DEC_SLOTS-1:0]                  eng_link,
     output logic                                              rsv_valid,
     output logic         [      RW_BITS-1:0]                  rsv_dc,
+    output kl_cnp_kind_t                                      rsv_kind,
     input  logic                                              rsv_ready,
     output logic                                              issue,
     output kl_pass_t                                          issue_pass,
@@ -64,21 +66,46 @@ module kl_layer_sched
   localparam int unsigned DcSlots = 1 << RW_BITS;
   localparam int unsigned LayerSlots = 1 << ROW_BITS;
 
-  typedef kl_cd_t out_by_dc_t[DcSlots];
+  typedef kl_cd_t out_by_kind_t[2*DcSlots];
 
   // The tables and per-layer arrays are read through copies padded to a power of two,
-  // so that no index can pass their end.
-  function automatic out_by_dc_t pad_by_dc(kl_out_table_t table_out);
-    out_by_dc_t padded;
+  // so that no index can pass their end. The output tables are indexed by {kind, dc}.
+  function automatic out_by_kind_t pad_by_kind(kl_out_table_t ems, kl_out_table_t tems);
+    out_by_kind_t padded;
     for (int unsigned dc = 0; dc < DcSlots; dc++) begin
       padded[dc] = '0;
-      if (dc <= MAX_RW) padded[dc] = table_out[dc];
+      padded[DcSlots+dc] = '0;
+      if (dc <= MAX_RW) begin
+        padded[dc] = ems[dc];
+        padded[DcSlots+dc] = tems[dc];
+      end
     end
     return padded;
   endfunction
 
-  localparam out_by_dc_t FirstOut = pad_by_dc(kl_first_out_table());
-  localparam out_by_dc_t LastOut = pad_by_dc(kl_last_out_table());
+  localparam out_by_kind_t FirstOut = pad_by_kind(
+      kl_first_out_table(KL_CNP_EMS), kl_first_out_table(KL_CNP_TEMS)
+  );
+  localparam out_by_kind_t LastOut = pad_by_kind(
+      kl_last_out_table(KL_CNP_EMS), kl_last_out_table(KL_CNP_TEMS)
+  );
+
+  // latest output start of any row, before the tables cut it to CD_BITS
+  function automatic int unsigned latest_out();
+    int unsigned latest;
+    latest = 0;
+    for (int unsigned kind = 0; kind < 2; kind++) begin
+      for (int unsigned dc = 0; dc <= MAX_RW; dc++) begin
+        if (kl_kind_takes(kl_cnp_kind_t'(kind), dc)) begin
+          for (int unsigned k = 0; k < dc; k++) begin
+            if (kl_kind_out_start(kl_cnp_kind_t'(kind), dc, k) > latest)
+              latest = kl_kind_out_start(kl_cnp_kind_t'(kind), dc, k);
+          end
+        end
+      end
+    end
+    return latest;
+  endfunction
 
   typedef enum logic [2:0] {
     SLOT_IDLE,
@@ -100,7 +127,7 @@ module kl_layer_sched
   end
 
   // the syndrome countdown is the longest, with a table of 72 entries at Z = 64
-  if (DEC_WRITE_AT + int'(LastOut[MAX_RW]) + MAX_ENTRIES * WORDS_PER_COL + SynPipe >= (1 << CD_BITS))
+  if (DEC_WRITE_AT + latest_out() + MAX_ENTRIES * WORDS_PER_COL + SynPipe >= (1 << CD_BITS))
   begin : g_countdown_check
     $error("kl_layer_sched: countdowns of %0d bits are too short", CD_BITS);
   end
@@ -141,6 +168,8 @@ module kl_layer_sched
   logic [DEC_SLOTS-1:0] cand_valid;
   logic [DEC_SLOTS-1:0] cand_last;
   logic [DEC_SLOTS-1:0][RW_BITS-1:0] cand_dc;
+  kl_cnp_kind_t [DEC_SLOTS-1:0] cand_kind;
+  kl_cd_t [DEC_SLOTS-1:0] cand_last_out_q;
   logic [DEC_SLOTS-1:0][ENTRY_BITS-1:0] cand_base;
   logic [DEC_SLOTS-1:0] ready;
 
@@ -169,7 +198,9 @@ module kl_layer_sched
   kl_dslot_t chosen_q;
   logic offer_q;
   logic [RW_BITS-1:0] offer_dc_q;
+  kl_cnp_kind_t offer_kind_q;
   logic [DEC_SLOTS-1:0] kill;
+  kl_cd_t issue_last_out;
 
   // candidate pass of each slot
   for (genvar slot = 0; slot < DEC_SLOTS; slot++) begin : g_cand
@@ -182,6 +213,15 @@ module kl_layer_sched
     assign cand_last[slot] = {1'b0, layer_q[slot]} == slot_cfg[slot].mb - 1'b1 &&
         {1'b0, pass_q[slot]} == slot_cfg[slot].q - 1'b1;
     assign cand_dc[slot] = row_weight_pad[slot][layer_q[slot]];
+    assign cand_kind[slot] = slot_cfg[slot].kind;
+
+    // The last output time of the candidate is registered, because the path from the
+    // slot's code through the table to the syndrome countdown misses the clock. It
+    // settles a cycle after the layer or the code changes, long before the next issue.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) cand_last_out_q[slot] <= '0;
+      else cand_last_out_q[slot] <= LastOut[{cand_kind[slot], cand_dc[slot]}];
+    end
     assign cand_base[slot] = row_base_pad[slot][layer_q[slot]];
     assign ready[slot] = cand_valid[slot] && eng_state_q[slot] == ENG_DONE && eng_wait_q[slot] == '0;
     assign eng_index[slot] = cand_base[slot] + ENTRY_BITS'(eng_k_q[slot]);
@@ -197,22 +237,25 @@ module kl_layer_sched
   // reservation path short.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      offer_q    <= 1'b0;
-      chosen_q   <= '0;
-      offer_dc_q <= '0;
+      offer_q      <= 1'b0;
+      chosen_q     <= '0;
+      offer_dc_q   <= '0;
+      offer_kind_q <= KL_CNP_EMS;
     end else begin
-      offer_q  <= phase_q == BEAT_BITS'(MSG_LEN - 1) && port_q <= CD_BITS'(1) &&
+      offer_q <= phase_q == BEAT_BITS'(MSG_LEN - 1) && port_q <= CD_BITS'(1) &&
           tag_busy_q[tag_q] <= CD_BITS'(1) && |ready;
       chosen_q <= choice;
       offer_dc_q <= cand_dc[choice];
+      offer_kind_q <= cand_kind[choice];
     end
   end
 
   // A pass can only start on a 16-cycle boundary, so we raise the reservation on such a
-  // boundary when rsv_ready, which depends on rsv_dc alone, shows that the CNP can take
-  // the row. A refused row is offered again 16 cycles later.
+  // boundary when rsv_ready, which depends on rsv_dc and rsv_kind alone, shows that the CNP
+  // can take the row. A refused row is offered again 16 cycles later.
   assign chosen = chosen_q;
   assign rsv_dc = offer_dc_q;
+  assign rsv_kind = offer_kind_q;
 
   // We keep a fresh abort out of this gate, because the abort input arrives too late for
   // the issue path. A pass that issues in the abort's cycle starts dead, just like a pass
@@ -227,11 +270,14 @@ module kl_layer_sched
     issue_pass.layer = layer_q[chosen];
     issue_pass.pass  = pass_q[chosen];
     issue_pass.dc    = offer_dc_q;
+    issue_pass.kind  = offer_kind_q;
     issue_pass.base  = cand_base[chosen];
     issue_pass.tag   = tag_q;
   end
 
   // issue port, tags and pass table
+  assign issue_last_out = LastOut[{issue_pass.kind, issue_pass.dc}];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q     <= '0;
@@ -250,7 +296,7 @@ module kl_layer_sched
       if (issue) begin
         port_q            <= CD_BITS'({issue_pass.dc, BEAT_BITS'(0)}) - 1'b1;
         tag_q             <= tag_q + 1'b1;
-        tag_busy_q[tag_q] <= CD_BITS'(DEC_WRITE_AT) + LastOut[issue_pass.dc] + 1'b1;
+        tag_busy_q[tag_q] <= CD_BITS'(DEC_WRITE_AT) + issue_last_out + 1'b1;
         live_q[tag_q]     <= !kill[issue_pass.slot];
         last_slot_q       <= issue_pass.slot;
       end
@@ -338,7 +384,7 @@ module kl_layer_sched
     kl_cd_t decide_next;
 
     assign issued = issue && issue_pass.slot == DSLOT_BITS'(slot);
-    assign decide_next = later(decide_q[slot], CD_BITS'(DEC_WRITE_AT) + LastOut[cand_dc[slot]]);
+    assign decide_next = later(decide_q[slot], CD_BITS'(DEC_WRITE_AT) + cand_last_out_q[slot]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -373,7 +419,7 @@ module kl_layer_sched
         if (issued) begin
           processed_q[slot][layer_q[slot]] <= 1'b1;
           land_q[slot][layer_q[slot]] <= later(
-              land_pad[slot][layer_q[slot]], CD_BITS'(MSG_WRITE_AT) + LastOut[cand_dc[slot]]
+              land_pad[slot][layer_q[slot]], CD_BITS'(MSG_WRITE_AT) + cand_last_out_q[slot]
           );
           decide_q[slot] <= decide_next;
           if (cand_last[slot]) begin
@@ -415,7 +461,9 @@ module kl_layer_sched
     kl_cd_t hi_term;
     kl_cd_t edge_read;
 
-    assign syn_term = excess(syn_busy_q[slot], CD_BITS'(DEC_WRITE_AT) + FirstOut[cand_dc[slot]]);
+    assign syn_term = excess(
+        syn_busy_q[slot], CD_BITS'(DEC_WRITE_AT) + FirstOut[{cand_kind[slot], cand_dc[slot]}]
+    );
     assign start_term = cand_last[slot] ? excess(syn_start_q[slot], CD_BITS'(1)) : '0;
     assign first_wait = syn_term > start_term ? syn_term : start_term;
     // A weight-3 edge waits for the later of its two other layers
@@ -494,9 +542,12 @@ module kl_layer_sched
   // Weight-3 events for the cover points: a walk that finds a half-C write in flight for
   // one of its reads, and a walk of a weight-3 frame whose pass the syndrome guard holds.
   // Each is one registered bit over both slots, so a testbench can count its rising edges.
+  // Bit s of cover_tems_beside_ems is high while slot s runs a T-EMS frame and the other
+  // slot an EMS frame.
   /* verilator lint_off UNUSEDSIGNAL */  // read by the testbenches' cover counts
   logic cover_wait_half_c;
   logic cover_syn_guard;
+  logic [DEC_SLOTS-1:0] cover_tems_beside_ems;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [DEC_SLOTS-1:0] wait_half_c;
   logic [DEC_SLOTS-1:0] syn_guard;
@@ -532,6 +583,19 @@ module kl_layer_sched
     end else begin
       cover_wait_half_c <= |wait_half_c;
       cover_syn_guard   <= |syn_guard;
+    end
+  end
+
+  for (genvar slot = 0; slot < DEC_SLOTS; slot++) begin : g_cover_kind
+    localparam int unsigned Other = DEC_SLOTS - 1 - slot;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cover_tems_beside_ems[slot] <= 1'b0;
+      end else begin
+        cover_tems_beside_ems[slot] <= state_q[slot] == SLOT_RUN && cand_kind[slot] == KL_CNP_TEMS &&
+            state_q[Other] == SLOT_RUN && cand_kind[Other] == KL_CNP_EMS;
+      end
     end
   end
 
@@ -580,7 +644,8 @@ module kl_layer_sched
   else $error("kl_layer_sched: pass tag %0d reused while in flight", tag_q);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue |-> phase_q == '0 && port_q == '0 && cand_valid[chosen] && offer_dc_q == cand_dc[chosen])
+      issue |-> phase_q == '0 && port_q == '0 && cand_valid[chosen] && offer_dc_q == cand_dc[chosen] &&
+      offer_kind_q == cand_kind[chosen])
   else $error("kl_layer_sched: pass issued off its boundary or without a candidate");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -642,15 +707,16 @@ module kl_layer_sched
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_cnp_ctl.valid && chk_cnp_ctl.beat == '0 |->
       cycle_q == issued_at_q[chk_cnp_ctl.tag] + LEAD +
-      kl_cnp_out_start(
-      int'(chk_cnp_ctl.dc), int'(chk_cnp_ctl.edge_idx)
+      kl_kind_out_start(
+      table_q[chk_cnp_ctl.tag].kind, int'(chk_cnp_ctl.dc), int'(chk_cnp_ctl.edge_idx)
   ))
   else
     $error(
-        "kl_layer_sched: CNP output of tag %0d edge %0d of weight %0d at %0d cycles after its issue",
+        "kl_layer_sched: CNP output of tag %0d edge %0d of weight %0d, kind %0d, at %0d cycles after its issue",
         chk_cnp_ctl.tag,
         chk_cnp_ctl.edge_idx,
         chk_cnp_ctl.dc,
+        table_q[chk_cnp_ctl.tag].kind,
         cycle_q - issued_at_q[chk_cnp_ctl.tag]
     );
 
@@ -660,6 +726,22 @@ module kl_layer_sched
         state_q[slot] == SLOT_RUN |-> {1'b0, layer_q[slot]} < slot_cfg[slot].mb &&
         slot_cfg[slot].mb <= (ROW_BITS + 1)'(MAX_MB) && cand_dc[slot] <= RW_BITS'(MAX_RW))
     else $error("kl_layer_sched: layer %0d of slot %0d outside the code", layer_q[slot], slot);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state_q[slot] == SLOT_RUN |-> cand_dc[slot] <= RW_BITS'(
+        cand_kind[slot] == KL_CNP_TEMS ? MAX_RW : EMS_MAX_RW))
+    else
+      $error(
+          "kl_layer_sched: slot %0d runs a row of weight %0d on check node kind %0d",
+          slot,
+          cand_dc[slot],
+          cand_kind[slot]
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issue && issue_pass.slot == DSLOT_BITS'(slot) |->
+        cand_last_out_q[slot] == LastOut[{cand_kind[slot], cand_dc[slot]}])
+    else $error("kl_layer_sched: slot %0d issued before its last output time settled", slot);
 
     assert property (@(posedge clk) disable iff (!rst_n)
         state_q[slot] == SLOT_RUN && eng_state_q[slot] == ENG_WALK |-> cand_dc[slot] >= RW_BITS'(3))
