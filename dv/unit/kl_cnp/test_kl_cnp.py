@@ -19,6 +19,8 @@ MSG_LEN = 16
 ECN_CYCLES = 19
 PAIR_BITS = 14
 FOUND_BITS = 5
+RW_BITS = 5
+KIND_EMS = 0
 LEAD = int(os.environ.get("KL_CNP_LEAD", "32"))
 MIN_DC = 3
 MAX_DC = 12
@@ -106,12 +108,26 @@ class Row:
         self.beats_seen = 0
 
 
+# kl_lane_ctl_t from the top bit down: valid, beat, edge_idx, dc, tag
+DC_SHIFT = 4
+EDGE_SHIFT = DC_SHIFT + RW_BITS
+BEAT_SHIFT = EDGE_SHIFT + RW_BITS
+VALID_SHIFT = BEAT_SHIFT + 4
+RW_MASK = (1 << RW_BITS) - 1
+
+
 def pack_ctl(valid, beat, edge_idx, dc, tag):
-    return (int(valid) << 16) | (beat << 12) | (edge_idx << 8) | (dc << 4) | tag
+    return (int(valid) << VALID_SHIFT) | (beat << BEAT_SHIFT) | (edge_idx << EDGE_SHIFT) | (dc << DC_SHIFT) | tag
 
 
 def unpack_ctl(word):
-    return (word >> 16) & 1, (word >> 12) & 15, (word >> 8) & 15, (word >> 4) & 15, word & 15
+    return (
+        (word >> VALID_SHIFT) & 1,
+        (word >> BEAT_SHIFT) & 15,
+        (word >> EDGE_SHIFT) & RW_MASK,
+        (word >> DC_SHIFT) & RW_MASK,
+        word & 15,
+    )
 
 
 def pack_pairs(syms, costs):
@@ -141,6 +157,7 @@ class Bench:
         self.rows = []
         self.refused = 0
         self.idle_dc = 0
+        self.kind = getattr(dut, "rsv_kind", None)
 
     async def reset(self):
         dut = self.dut
@@ -152,6 +169,8 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
         dut.rsv_valid.value = 0
         dut.rsv_dc.value = 0
+        if self.kind is not None:
+            self.kind.value = KIND_EMS
         dut.in_ctl.value = 0
         dut.in_pair.value = 0
         dut.in_offset.value = 0
@@ -196,7 +215,7 @@ class Bench:
             dut.rsv_dc.value = self.idle_dc
         slot = self.inputs.pop(self.cycle, None)
         if slot is None:
-            dut.in_ctl.value = pack_ctl(0, rng.randrange(16), rng.randrange(16), rng.randrange(16), rng.randrange(16))
+            dut.in_ctl.value = pack_ctl(0, rng.randrange(16), rng.randrange(RW_MASK + 1), rng.randrange(RW_MASK + 1), rng.randrange(16))
             dut.in_pair.value = rng.getrandbits(LANES * PAIR_BITS)
             dut.in_offset.value = rng.randrange(256)
             return

@@ -1,4 +1,5 @@
 # A row store taken again around the last output of the row that held it
+import os
 import random
 from pathlib import Path
 
@@ -9,7 +10,8 @@ import kl_sim
 from test_kl_cnp import Bench, out_start, rows_of, seed
 
 HERE = Path(__file__).resolve().parent
-BUILD = HERE.parents[2] / "build" / "dv" / "kl_cnp"
+REPO = HERE.parents[2]
+BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build")) / "dv" / "kl_cnp"
 SOURCES = ["rtl/kl_cnp.f"]
 LEAD = 33
 

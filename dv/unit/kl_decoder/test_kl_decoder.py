@@ -11,6 +11,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 import kl_sim
 from klmodel import channel, code as codes_lib, decoder, encoder
+from unit.kl_structs import CODE, pack_code, pack_table
 
 CLK_NS = 10
 LANES = 16
@@ -28,10 +29,6 @@ BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build" / "dv")) / "kl_decode
 SOURCES = ["rtl/kl_decoder.f"]
 
 # packed layouts, most significant field first
-CODE_FIELDS = [
-    ("valid", 1), ("z", 7), ("nb", 6), ("mb", 5), ("entries", 8), ("punct", 9), ("shorten", 9), ("k0", 48),
-    ("buf_len", 13), ("row_weight", 48), ("weight", 72), ("closing", 6),
-]
 ENTRY_REQ_FIELDS = [("code", 4), ("index", 7)]
 ENTRY_FIELDS = [
     ("row", 4), ("col", 5), ("shift", 6), ("coef", 6), ("half", 2), ("three", 1), ("other_lo", 4), ("other_hi", 4),
@@ -70,19 +67,6 @@ def pack_array(items, bits):
     for index, item in enumerate(items):
         word |= (int(item) & ((1 << bits) - 1)) << (index * bits)
     return word
-
-
-def code_word(code):
-    rows = [sum(1 for row, _, _, _ in code.entries if row == r) for r in range(code.mb)]
-    return pack(
-        CODE_FIELDS,
-        {
-            "valid": 1, "z": code.z, "nb": code.nb, "mb": code.mb, "entries": len(code.entries), "punct": code.punct,
-            "shorten": code.shorten, "k0": pack_array(code.k0, 12), "buf_len": code.buf_len,
-            "row_weight": pack_array(rows, 4), "weight": pack_array(code.weights, 6),
-            "closing": code.closing,
-        },
-    )
 
 
 def entry_links(code):
@@ -183,15 +167,15 @@ class DecoderEnv:
             (dut.ctx_wr, CTX_WR_FIELDS), (dut.dec_req, DEC_REQ_FIELDS), (dut.abort, ABORT_FIELDS),
             (dut.ctx_free, CTX_FREE_FIELDS), (dut.unload_req, UNLOAD_FIELDS), (dut.unload_data, BEAT_FIELDS),
         ):
-            expected = CODE_SLOTS * width(CODE_FIELDS) if fields is None else width(fields)
+            expected = CODE_SLOTS * CODE.width if fields is None else width(fields)
             assert len(handle) == expected, f"{handle._name} is {len(handle)} bits, the testbench expects {expected}"
 
-        table = 0
+        words = [0] * CODE_SLOTS
         for index, code in codes.items():
             self.table[index] = code
             self.links[index] = entry_links(code)
-            table |= code_word(code) << (index * width(CODE_FIELDS))
-        dut.codes.value = table
+            words[index] = pack_code(code)
+        dut.codes.value = pack_table(words)
         dut.rst_n.value = 1
         for name in ("entry_req_ready", "entry_rsp_valid", "ctx_wr_valid", "dec_req_valid", "unload_req_ready",
                      "unload_data_ready"):

@@ -13,6 +13,7 @@ from cocotb.triggers import FallingEdge
 import kl_sim
 from klmodel import code as klcode
 from klmodel import encoder
+from unit.kl_structs import CODE, pack_code, pack_table
 
 CLK_NS = 10
 LANES = 16
@@ -50,10 +51,6 @@ class Layout:
         return values
 
 
-CODE = Layout(
-    ("valid", 1), ("z", 7), ("nb", 6), ("mb", 5), ("entries", 8), ("punct", 9), ("shorten", 9), ("k0", 48),
-    ("buf_len", 13), ("row_weight", 48), ("weight", 72), ("closing", 6),
-)
 ENTRY_REQ = Layout(("code", 4), ("index", 7))
 ENTRY_RSP = Layout(
     ("row", 4), ("col", 5), ("shift", 6), ("coef", 6), ("half", 2), ("three", 1), ("other_lo", 4), ("other_hi", 4),
@@ -66,20 +63,6 @@ HDR = Layout(("job", 3), ("code", 4), ("rv", 2), ("out_addr", 64), ("e_bits", 14
 
 def seed():
     return int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
-
-
-def array(values, width):
-    return sum(int(value) << (index * width) for index, value in enumerate(values))
-
-
-def pack_code(code):
-    row_weight = np.bincount([row for row, _, _, _ in code.entries], minlength=12)
-    weights = list(code.weights) + [0] * (12 - code.mb)
-    return CODE.pack(
-        valid=1, z=code.z, nb=code.nb, mb=code.mb, entries=len(code.entries), punct=code.punct, shorten=code.shorten,
-        k0=array(code.k0, 12), buf_len=code.buf_len, row_weight=array(row_weight, 4),
-        weight=array(weights, 6), closing=code.closing,
-    )
 
 
 def entry_link(code, row, col):
@@ -179,14 +162,14 @@ class MixedCode:
         return f"MixedCode({self.name} Z={self.z} nb={self.nb} mb={self.mb} P={self.punct} S={self.shorten})"
 
 
-def mixed_code(rng, z, nb, mb, threes, shorten=0, punct=0):
+def mixed_code(rng, z, nb, mb, threes, shorten=0, punct=0, max_row=12):
     """A legal code with threes information columns of weight 3 and the rest of weight 2."""
     info = nb - mb
     for _ in range(1000):
         heavy = set(rng.sample(range(info), threes))
         entries = draw_entries(rng, z, mb, [3 if col in heavy else 2 for col in range(info)])
         row_weight = np.bincount([row for row, _, _, _ in entries], minlength=mb)
-        if row_weight.min() < 3 or row_weight.max() > 12:
+        if row_weight.min() < 3 or row_weight.max() > max_row:
             continue
         name = f"z{z}_nb{nb}_mb{mb}_{threes}_of_{info}_weight3"
         code = MixedCode(z, nb, mb, entries, punct=punct, shorten=shorten, name=name)
@@ -210,15 +193,44 @@ def mixed_codes(rng):
     return codes
 
 
-def case_codes():
+def tems_mixed_codes(rng):
+    """Codes whose rows only the T-EMS check node takes, up to the heaviest legal row of 22."""
+    codes = [
+        mixed_code(rng, 16, 24, 4, 20, max_row=24),
+        mixed_code(rng, 16, 24, 4, 14, shorten=37, punct=11, max_row=24),
+        mixed_code(rng, 16, 24, 5, 19, shorten=3, max_row=24),
+        mixed_code(rng, 16, 22, 4, 12, shorten=60, punct=16, max_row=24),
+    ]
+    rows = [(0, 1, 2 + col % 2) for col in range(20)] + [sorted((j, (j + 1) % 4)) for j in range(4)]
+    while True:
+        entries = [(row, col, rng.randrange(16) if col < 20 else 0, rng.randrange(1, 64))
+                   for col, picked in enumerate(rows) for row in picked]
+        heaviest = MixedCode(16, 24, 4, entries, shorten=5, name="z16_nb24_mb4_rows_22_22_12_12")
+        if heaviest.closing != 0:
+            break
+    codes.append(heaviest)
+    for code, offset in zip(codes, (None, 4, None, 255, 0)):
+        code.kind = klcode.TEMS
+        code.offset = offset
+    assert max(row_weights(heaviest)) == 22 and min(max(row_weights(code)) for code in codes) > 12
+    return codes
+
+
+def case_codes(kind=klcode.EMS):
+    """The accepted test codes of one check-node kind."""
     codes = []
     for name in klcode.names():
         if klcode.expected_reason(name) == klcode.ACCEPTED:
             code = klcode.load(name)
             assert code.check() == klcode.ACCEPTED, f"{name} is refused"
-            codes.append(code)
-    assert codes, "no test codes found"
+            if code.kind == kind:
+                codes.append(code)
+    assert codes, f"no {kind} test codes found"
     return codes
+
+
+def row_weights(code):
+    return set(np.bincount([row for row, _, _, _ in code.entries]).tolist())
 
 
 def random_codes(rng):
@@ -286,7 +298,7 @@ class Bench:
 
     def load_table(self):
         table = [pack_code(code) for code in self.codes] + [0] * (TABLE - len(self.codes))
-        self.dut.codes.value = array(table, CODE.width)
+        self.dut.codes.value = pack_table(table)
 
     async def clock_count(self):
         while True:
@@ -513,10 +525,31 @@ async def mixed_read_errors(dut):
 
 
 @cocotb.test(timeout_time=40000 * CLK_NS, timeout_unit="ns")
+async def tems_case_codes(dut):
+    """The T-EMS test codes, rows of 17 and 22 among them, with random stalls and read errors.
+    The code struct carries each code's kind and offset, which the encoder must ignore."""
+    rng = random.Random(seed() + 7)
+    codes = case_codes(klcode.TEMS)
+    weights = set().union(*(row_weights(code) for code in codes))
+    assert {17, 22} <= weights, f"row weights of the T-EMS codes: {sorted(weights)}"
+    jobs = [(slot, None) for slot in range(len(codes)) for _ in range(3)]
+    jobs += [(slot, fetch_beats(code) // 2) for slot, code in enumerate(codes)]
+    rng.shuffle(jobs)
+    await run_jobs(dut, codes, jobs, rng, stall=0.3, budget=38000, entry_latency=(1, 8))
+
+
+@cocotb.test(timeout_time=40000 * CLK_NS, timeout_unit="ns")
+async def tems_mixed_codes_random_stalls(dut):
+    """Random T-EMS codes with rows of 13 to 22, checked with galois."""
+    rng = random.Random(seed() + 8)
+    await shuffled_jobs(dut, tems_mixed_codes(rng), 3, rng, entry_latency=(1, 8))
+
+
+@cocotb.test(timeout_time=40000 * CLK_NS, timeout_unit="ns")
 async def encode_cycles(dut):
     """Cycles from an accepted request to the last codeword beat of one job alone, with no stalls."""
     rng = random.Random(seed() + 6)
-    codes = case_codes() + mixed_codes(rng)
+    codes = case_codes() + mixed_codes(rng) + case_codes(klcode.TEMS)
     bench = Bench(dut, rng, [], stall=0.0, entry_latency=(2, 2))
     await bench.start()
     # the encoder is idle between jobs here, so the table can be rewritten under it
@@ -550,8 +583,8 @@ def run(name, sim=None):
 
 @pytest.mark.unit
 def test_mixed_code_agrees_with_model():
-    """The galois working of the weight-3 test codes gives the model's weights, D and H."""
-    for code in case_codes():
+    """The galois working of the test codes of both kinds gives the model's weights, D and H."""
+    for code in case_codes() + case_codes(klcode.TEMS):
         mixed = MixedCode(code.z, code.nb, code.mb, code.entries)
         assert mixed.weights == list(code.weights), f"{code!r}: weights"
         assert mixed.closing == code.closing, f"{code!r}: D"

@@ -11,13 +11,13 @@ from cocotb.triggers import FallingEdge
 
 import kl_sim
 from klmodel import ems
+from unit.kl_structs import ctl_beat, ctl_valid, pack_ctl, random_ctl
 
 CLK_NS = 10
 LANES = 16
 BEATS = 16
 LATENCY = 2
 LLR_BITS = 8
-CTL_BITS = 17
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
@@ -27,10 +27,6 @@ SOURCES = ["rtl/kl_intrinsic.f"]
 
 def seed():
     return int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
-
-
-def pack_ctl(valid, beat, edge_idx=0, dc=0, tag=0):
-    return (int(valid) << 16) | (beat << 12) | (edge_idx << 8) | (dc << 4) | tag
 
 
 def pack_llr(llr):
@@ -74,17 +70,17 @@ async def run_slots(dut, slots, rng, gap_chance=0.0):
         await FallingEdge(dut.clk)
         out = int(dut.out_ctl.value)
         seen_ctl.append(out)
-        if out >> 16:
-            beat = (out >> 12) & 0xF
+        if ctl_valid(out):
+            beat = ctl_beat(out)
             slot += beat == 0
             for lane, four in enumerate(unpack_costs(int(dut.out_cost.value))):
                 costs[slot, lane, 4 * beat : 4 * beat + 4] = four
         if step is None:
-            ctl = pack_ctl(0, rng.randrange(BEATS), rng.randrange(16), rng.randrange(16), rng.randrange(16))
+            ctl = random_ctl(rng, 0, rng.randrange(BEATS))
             llr = rng_llr(rng)
         else:
             index, beat = step
-            ctl = pack_ctl(1, beat, index % 13, 3 + index % 10, index % 16)
+            ctl = pack_ctl(1, beat, index % 24, 3 + index % 22, index % 16)
             # only beat 0 carries the LLRs, the other beats drive noise
             llr = slots[index] if beat == 0 else rng_llr(rng)
         dut.in_ctl.value = ctl

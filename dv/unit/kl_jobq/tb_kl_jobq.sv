@@ -116,7 +116,6 @@ module tb_kl_jobq
   logic unused_tb;
 
   assign unused_tb = ^{
-    codes,
     dec_entry_rsp,
     enc_entry_rsp,
     dec_entry_req_ready,
@@ -222,6 +221,7 @@ module tb_kl_jobq
       .cnp_offset        (cnp_offset),
       .code_valid        (code_valid),
       .code_in_use       (code_in_use),
+      .codes             (codes),
       .abort_valid       (abort_valid),
       .abort_tag         (abort_tag),
       .flush_valid       (flush_valid),

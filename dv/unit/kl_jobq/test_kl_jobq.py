@@ -261,8 +261,15 @@ class Env:
         for addr, value in ((job.CODE_DIM, dim), (job.CODE_RM, rm), (job.CODE_K0_01, k0_01),
                             (job.CODE_K0_23, k0_23)):
             await self.lite.write(addr, value)
+        # codes of the earlier releases leave CODE_COUNT and CODE_CNP at their reset values
+        if code.count or code.cnp:
+            await self.lite.write(job.CODE_COUNT, code.count)
+            await self.lite.write(job.CODE_CNP, code.cnp)
         for entry, word in enumerate(entries):
-            await self.lite.write(job.CODE_ENTRY + 4 * entry, word)
+            address = job.CODE_ENTRY + 4 * entry
+            if entry >= job.LOW_ENTRIES:
+                address = job.CODE_ENTRY_HIGH + 4 * (entry - job.LOW_ENTRIES)
+            await self.lite.write(address, word)
         await self.lite.write(job.CODE_CTRL, job.CODE_COMMIT)
         for _ in range(50):
             status = await self.lite.read(job.CODE_STATUS)
@@ -916,6 +923,47 @@ async def slot_serialization(dut):
         assert cycle < first_done, f"ring 1 waited for ring 0's slot (tag {desc.tag})"
     env.check_once([first.tag, second.tag, behind.tag, cross.tag] + [d.tag for d in other])
     env.check_slot_order()
+    env.assert_clean()
+
+
+def with_offset(code, offset):
+    data = code.to_dict()
+    data["offset"] = offset
+    return codes.Code.from_dict(data)
+
+
+@cocotb.test(timeout_time=80_000 * CLK_NS, timeout_unit="ns")
+async def per_code_offset(dut):
+    """A decode takes its code's OFFSET when OFFSET_EN is set and CNP_OFFSET otherwise, as the
+    registers are when its descriptor is read."""
+    env = Env(dut, seed=17, latency=40)
+    await env.start(code_names=())
+    table = [codes.load("n192_r12"), codes.load("t_n192_r12"), codes.load("t_n384_r56_w3"),
+             with_offset(codes.load("n192_r12"), 0), with_offset(codes.load("t_n192_r12"), 255)]
+    assert [code.offset for code in table[:3]] == [None, None, 2]
+    for index, code in enumerate(table):
+        await env.load_code(index, code)
+    await env.setup_rings()
+
+    tags = []
+    offsets = {}
+    for cnp_offset in (7, 0, 255, 3):
+        await env.lite.write(job.CNP_OFFSET, cnp_offset)
+        batch = [env.descriptor(code=index, slot=index) for index in range(len(table))]
+        batch.append(env.descriptor(op=job.ENCODE, code=2))
+        for desc in batch:
+            offsets[desc.tag] = table[desc.code].job_offset(cnp_offset)
+        await env.post(cnp_offset % 4, batch)
+        tags += [desc.tag for desc in batch]
+        await env.wait_records(len(tags))
+
+    decodes = {req["tag"]: req for req in env.dec_requests}
+    assert len(decodes) == 4 * len(table), f"{len(decodes)} decode requests"
+    for tag, req in decodes.items():
+        desc = env.posted[tag][2]
+        if req["offset"] != offsets[tag] or req["code"] != desc.code:
+            env.fail(f"tag {tag} on code {desc.code}: decode request {req}, expected offset {offsets[tag]}")
+    env.check_once(tags)
     env.assert_clean()
 
 

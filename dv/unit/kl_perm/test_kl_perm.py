@@ -12,6 +12,7 @@ from cocotb.triggers import FallingEdge
 
 import kl_sim
 from klmodel import gf
+from unit.kl_structs import random_ctl
 
 CLK_NS = 10
 LANES = 16
@@ -30,10 +31,6 @@ GF64 = galois.GF(2**6, irreducible_poly="x^6 + x + 1")
 
 def seed():
     return int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
-
-
-def pack_ctl(valid, beat, edge_idx=0, dc=0, tag=0):
-    return (int(valid) << 16) | (beat << 12) | (edge_idx << 8) | (dc << 4) | tag
 
 
 def pack_pairs(syms, costs):
@@ -114,7 +111,7 @@ async def exhaustive(dut):
         for side, beats in (("mul", mul_beats), ("div", div_beats)):
             valid = cycle < len(beats)
             coef, syms, costs, found = beats[cycle] if valid else idle_beat(rng)
-            ctl = pack_ctl(valid, cycle % BEATS, rng.randrange(16), rng.randrange(16), rng.randrange(16))
+            ctl = random_ctl(rng, valid, cycle % BEATS)
             getattr(dut, f"{side}_in_ctl").value = ctl
             getattr(dut, f"{side}_in_pair").value = pack_pairs(syms, costs)
             getattr(dut, f"{side}_in_coef").value = coef

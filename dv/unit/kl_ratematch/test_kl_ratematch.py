@@ -14,6 +14,7 @@ from cocotb.triggers import FallingEdge, Timer
 import kl_sim
 from klmodel import code as codes
 from klmodel import harq, ratematch
+from unit.kl_structs import pack_code as pack_full_code, pack_table
 
 CLK_NS = 10
 LANES = 16
@@ -70,16 +71,11 @@ WRSP = Fields(("job", 3), ("err", 1))
 CW_HDR = Fields(("job", 3), ("code", 4), ("rv", 2), ("out_addr", 64), ("e_bits", 14), ("err", 1))
 ENC_RSP = Fields(("job", 3), ("status", 4))
 CTX_WR = Fields(("ctx", 2), ("col", 5), ("word", 2), ("llr", 768))
-CODE = Fields(("valid", 1), ("z", 7), ("nb", 6), ("mb", 5), ("entries", 8), ("punct", 9), ("shorten", 9), ("k0", 48), ("buf_len", 13),
-              ("row_weight", 48), ("weight", 72), ("closing", 6))
 
 
 def pack_code(code):
-    k0 = 0
-    for value in reversed(code.k0):
-        k0 = (k0 << 12) | value
-    return CODE.pack(valid=1, z=code.z, nb=code.nb, mb=code.mb, entries=len(code.entries), punct=code.punct, shorten=code.shorten, k0=k0,
-                     buf_len=code.buf_len)
+    """The code fields that rate matching reads, with the decoder's and encoder's left at 0."""
+    return pack_full_code(code, row_weight=0, weight=0, closing=0)
 
 
 def variant(name, punct, shorten, k0):
@@ -127,7 +123,7 @@ class Bench:
         # Verilator the first evaluation would otherwise see their random start values.
         dut.rst_n.value = Immediate(1)
         dut.clk.value = Immediate(0)
-        dut.codes.value = Immediate(sum(pack_code(code) << (CODE.width * index) for index, code in enumerate(table)))
+        dut.codes.value = Immediate(pack_table([pack_code(code) for code in table]))
         for name in ("load_req_valid", "load_rsp_ready", "llr_rd_req_ready", "llr_rd_data_valid", "cw_hdr_valid",
                      "cw_data_valid", "enc_wr_req_ready", "enc_wr_data_ready", "enc_wr_rsp_valid", "enc_rsp_ready",
                      "slot_inv", "abort", "load_req", "llr_rd_data", "cw_hdr", "cw_data", "enc_wr_rsp"):

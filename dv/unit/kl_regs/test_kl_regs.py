@@ -12,6 +12,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Time
 import kl_sim
 from klmodel import code as codes
 from klmodel import job
+from unit.kl_structs import code_fields, code_kind, code_offset, table_code
 
 CLK_NS = 10
 
@@ -31,7 +32,15 @@ CODE_COUNT_MASK = 0x7F
 ENTRY_HIGH = 0x300
 LOW_ENTRIES = 48
 TABLE_ENTRIES = 72
-ID_VALUE = 0x4B4C0102
+ID_VALUE = 0x4B4C0103
+
+# check-node kind and per-code offset, from the interface specification
+CODE_CNP = 0x060
+CODE_CNP_MASK = 0x00FF_0101
+CNP_KIND_TEMS = 0x1
+CNP_OFFSET_EN = 0x100
+CNP_OFFSET_SHIFT = 16
+CHECK_NODE = 11
 
 # histogram registers, from the interface specification
 HIST_CTRL = 0x030
@@ -52,34 +61,9 @@ class Registers(job.Registers):
     RESET = {**job.Registers.RESET, HIST_CTRL: 0}
     MASKS = {**job.Registers.MASKS, HIST_CTRL: HIST_CTRL_MASK}
 
-# kl_code_t fields from the least significant end
-CODE_FIELDS = [
-    ("closing", 6),
-    ("weight", 12 * 6),
-    ("row_weight", 12 * 4),
-    ("buf_len", 13),
-    ("k0", 4 * 12),
-    ("shorten", 9),
-    ("punct", 9),
-    ("entries", 8),
-    ("mb", 5),
-    ("nb", 6),
-    ("z", 7),
-    ("valid", 1),
-]
-CODE_BITS = sum(width for _, width in CODE_FIELDS)
-
 
 def code_bus(dut, index):
-    value = int(dut.codes.value) >> (CODE_BITS * index)
-    fields = {}
-    for name, width in CODE_FIELDS:
-        fields[name] = value & ((1 << width) - 1)
-        value >>= width
-    fields["weight"] = [(fields["weight"] >> (6 * j)) & 0x3F for j in range(12)]
-    fields["row_weight"] = [(fields["row_weight"] >> (4 * j)) & 0xF for j in range(12)]
-    fields["k0"] = [(fields["k0"] >> (12 * r)) & 0xFFF for r in range(4)]
-    return fields
+    return table_code(dut.codes.value, index)
 
 
 async def start_reset(dut):
@@ -462,6 +446,12 @@ def entry_address(entry):
     return ENTRY_HIGH + 4 * (entry - LOW_ENTRIES)
 
 
+def cnp_word(code):
+    """CODE_CNP as software writes it for a code."""
+    offset_en, offset = code_offset(code)
+    return code_kind(code) * CNP_KIND_TEMS | offset_en * CNP_OFFSET_EN | offset << CNP_OFFSET_SHIFT
+
+
 async def program(lite, index, code, count=None):
     dim, rm, k0_01, k0_23, entries = job.code_register_values(code)
     await lite.write(job.CODE_SEL, index)
@@ -470,12 +460,18 @@ async def program(lite, index, code, count=None):
     await lite.write(job.CODE_K0_01, k0_01)
     await lite.write(job.CODE_K0_23, k0_23)
     await lite.write(CODE_COUNT, code.count if count is None else count)
+    await lite.write(CODE_CNP, cnp_word(code))
     for entry, word in enumerate(entries):
         await lite.write(entry_address(entry), word)
 
 
 async def commit(lite, dut):
     await lite.write(job.CODE_CTRL, job.CODE_COMMIT)
+    return await commit_end(lite, dut)
+
+
+async def commit_end(lite, dut):
+    """CODE_STATUS of the selected code once BUSY has cleared."""
     for _ in range(100):
         status = await lite.read(job.CODE_STATUS)
         if not status & 2:
@@ -485,22 +481,7 @@ async def commit(lite, dut):
 
 
 def expected_bus(code):
-    weights = code.weights or []
-    rows = [sum(1 for row, *_ in code.entries if row == r) for r in range(code.mb)]
-    return {
-        "valid": 1,
-        "z": code.z,
-        "nb": code.nb,
-        "mb": code.mb,
-        "entries": len(code.entries),
-        "punct": code.punct,
-        "shorten": code.shorten,
-        "k0": list(code.k0),
-        "buf_len": code.buf_len,
-        "row_weight": rows + [0] * (12 - len(rows)),
-        "weight": list(weights) + [0] * (12 - len(weights)),
-        "closing": code.closing,
-    }
+    return code_fields(code)
 
 
 def galois_closing(code):
@@ -564,7 +545,15 @@ async def commit_every_code(dut):
     index = 0
     for name, code in candidates:
         expected = code.check()
-        await program(lite, index, code)
+        assert cnp_word(code) == code.cnp, f"{name}: CODE_CNP {cnp_word(code):#x}, model {code.cnp:#x}"
+
+        # once every entry holds an accepted code, the oldest is invalidated for the next one
+        slot = index % job.CODES
+        if int(dut.code_valid.value) >> slot & 1:
+            await lite.write(job.CODE_SEL, slot)
+            await lite.write(job.CODE_CTRL, job.CODE_INVALIDATE)
+
+        await program(lite, slot, code)
         status = await commit(lite, dut)
         reason = (status >> 4) & 0xF
         assert reason == expected, f"{name}: reason {reason}, model {expected}"
@@ -572,12 +561,12 @@ async def commit_every_code(dut):
         reasons_seen.add(reason)
         if expected == codes.ACCEPTED:
             assert galois_closing(code) == code.closing
-            bus = code_bus(dut, index)
+            bus = code_bus(dut, slot)
             for field, value in expected_bus(code).items():
                 assert bus[field] == value, f"{name}: codes.{field} = {bus[field]}, model {value}"
-            assert int(dut.code_valid.value) >> index & 1
+            assert int(dut.code_valid.value) >> slot & 1
             index += 1
-    assert reasons_seen >= set(range(0, 10)), f"reasons covered: {sorted(reasons_seen)}"
+    assert reasons_seen >= set(range(0, 10)) | {CHECK_NODE}, f"reasons covered: {sorted(reasons_seen)}"
 
 
 @cocotb.test(timeout_time=40_000 * CLK_NS, timeout_unit="ns")
@@ -737,11 +726,12 @@ def check_responses(table, requests, responses):
 class Table:
     """A code built by the testbench, with the fields the commit derives worked out here with galois."""
 
-    def __init__(self, z, mb, entries, nb=None, punct=0, shorten=0, k0=(0, 0, 0, 0)):
+    def __init__(self, z, mb, entries, nb=None, punct=0, shorten=0, k0=(0, 0, 0, 0), kind=0, offset=None):
         self.z, self.mb = z, mb
         self.nb = nb if nb is not None else max(col for _, col, _, _ in entries) + 1
         self.entries = sorted(tuple(entry) for entry in entries)
         self.punct, self.shorten, self.k0 = punct, shorten, tuple(k0)
+        self.kind, self.offset = kind, offset
         self.count = 0 if len(self.entries) == 2 * self.nb else len(self.entries)
 
     @property
@@ -767,21 +757,20 @@ class Table:
         return int(self.weights()[-1] * a[-1] + b[0])
 
     def bus(self):
-        rows = [sum(1 for row, *_ in self.entries if row == r) for r in range(self.mb)]
-        weights = [int(w) for w in self.weights()]
-        return {
-            "valid": 1, "z": self.z, "nb": self.nb, "mb": self.mb, "entries": len(self.entries),
-            "punct": self.punct, "shorten": self.shorten, "k0": list(self.k0), "buf_len": self.buf_len,
-            "row_weight": rows + [0] * (12 - len(rows)), "weight": weights + [0] * (12 - len(weights)),
-            "closing": self.closing(),
-        }
+        return code_fields(self, weights=[int(w) for w in self.weights()], closing=self.closing())
 
     def changed(self, remove=(), add=(), **fields):
         """A copy without the entries at the (row, col) keys in remove and with the entries in add."""
         entries = [e for e in self.entries if (e[0], e[1]) not in set(remove)] + list(add)
-        values = dict(z=self.z, mb=self.mb, nb=self.nb, punct=self.punct, shorten=self.shorten, k0=self.k0)
+        values = dict(z=self.z, mb=self.mb, nb=self.nb, punct=self.punct, shorten=self.shorten, k0=self.k0,
+                      kind=self.kind, offset=self.offset)
         values.update(fields)
         return Table(values.pop("z"), values.pop("mb"), entries, **values)
+
+    def model_code(self):
+        """The same code in the model, for its commit checks."""
+        return codes.Code(self.z, self.nb, self.mb, self.entries, punct=self.punct, shorten=self.shorten, k0=self.k0,
+                          count=self.count, kind=codes.TEMS if self.kind else codes.EMS, offset=self.offset)
 
 
 def build_table(z, mb, info_rows, seed, **fields):
@@ -973,6 +962,222 @@ async def weight3_writes_during_link_walk(dut):
     responses = []
     await entry_reader(dut, "dec", requests, responses)
     check_responses(tables, requests, responses)
+
+
+# every information column of weight 3 and every row of weight 17, as t_n384_r56_w3
+W17_ROWS = [tuple(row for row in range(4) if row != col % 4) for col in range(20)]
+
+# rows of weight 22, 22, 12 and 12, the heaviest legal rows
+W22_ROWS = [(0, 1, 2 + col % 2) for col in range(20)]
+
+# rows of weight 13, 12, 12 and 12
+W13_ROWS = [(0, 1, 2) if col == 1 else (col % 4, (col + 1) % 4) for col in range(20)]
+
+# rows of weight 15, 16, 15 and 2
+W2_ROWS = [(0, 1)] * 7 + [(1, 2)] * 7 + [(0, 2)] * 6
+
+
+def singular(table):
+    """The table with the coefficient of b_0 changed so that D = 0."""
+    key = (0, table.nb - 1)
+    for coef in range(1, 64):
+        candidate = table.changed(remove=[key], add=[(0, table.nb - 1, 0, coef)])
+        if candidate.closing() == 0:
+            return candidate
+    raise AssertionError("no coefficient of b_0 gives D = 0")
+
+
+def first_info_entry(table, row):
+    return next(entry for entry in table.entries if entry[0] == row and entry[1] < table.nb - table.mb)
+
+
+def check_node_cases():
+    """(name, table, reason in the interface specification) of codes near the row-weight limits."""
+    w17 = build_table(16, 4, W17_ROWS, seed=31, kind=1, offset=5)
+    w22 = build_table(16, 4, W22_ROWS, seed=32, kind=1)
+    w13 = build_table(16, 4, W13_ROWS, seed=33, offset=0)
+    w2 = build_table(16, 4, W2_ROWS, seed=34, kind=1, offset=255)
+    row, col, shift, _ = first_info_entry(w13, 1)
+    zero_coef = w13.changed(remove=[(row, col)], add=[(row, col, shift, 0)])
+    parity = w13.nb - w13.mb
+    parity_shift = w13.changed(remove=[(1, parity)], add=[(1, parity, 3, 9)])
+    return [
+        ("rows of 17 with T-EMS", w17, codes.ACCEPTED),
+        ("rows of 17 with EMS", w17.changed(kind=0), CHECK_NODE),
+        ("rows of 22 with T-EMS", w22, codes.ACCEPTED),
+        ("rows of 22 with EMS", w22.changed(kind=0, offset=17), CHECK_NODE),
+        ("a row of 13 with EMS", w13, CHECK_NODE),
+        ("a row of 13 with T-EMS", w13.changed(kind=1), codes.ACCEPTED),
+        ("small rows with T-EMS", build_table(16, 3, SMALL_ROWS, seed=1, kind=1, offset=2), codes.ACCEPTED),
+        ("a row of 2 with T-EMS", w2, codes.ROW_WEIGHT),
+        ("a row of 2 and rows of 15 with EMS", w2.changed(kind=0), codes.ROW_WEIGHT),
+        ("a row of 13 with EMS and Z = 40", w13.changed(z=40), codes.DIMENSIONS),
+        ("a row of 13 with EMS and entries out of order", w13.changed(nb=w13.nb - 1), codes.ORDER),
+        ("a row of 13 with EMS and a coefficient 0", zero_coef, codes.ENTRY),
+        ("rows of 17 with T-EMS and a coefficient 0",
+         w17.changed(remove=[first_info_entry(w17, 2)[:2]], add=[first_info_entry(w17, 2)[:3] + (0,)]),
+         codes.ENTRY),
+        ("a row of 13 with EMS and a parity shift", parity_shift, codes.PARITY),
+        ("a row of 13 with EMS and D = 0", singular(w13), codes.SINGULAR),
+        ("rows of 22 with EMS and D = 0", singular(w22.changed(kind=0)), codes.SINGULAR),
+        ("a row of 13 with EMS and k0 past L", w13.changed(k0=(0, w13.buf_len, 0, 0)), codes.RATE_MATCH),
+        ("rows of 17 with EMS and P + S = K", w17.changed(kind=0, punct=160, shorten=160), codes.RATE_MATCH),
+    ]
+
+
+@cocotb.test(timeout_time=40_000 * CLK_NS, timeout_unit="ns")
+async def code_cnp_register(dut):
+    """CODE_CNP: reset value, fields and byte strobes per code, and the ID of the release that added it."""
+    lite = await start(dut)
+    model = Registers()
+    assert job.ID_VALUE == ID_VALUE, f"the model gives ID {job.ID_VALUE:#x}"
+    assert await lite.read(job.ID) == ID_VALUE
+
+    for index in range(16):
+        await lite.write(job.CODE_SEL, index)
+        assert await lite.read(CODE_CNP) == 0, f"code {index}: CODE_CNP after reset"
+
+    writes = [(3, 0xFFFF_FFFF, 0xF), (4, 0x1234_5678, 0xF), (4, 0xFFFF_FFFF, 0b0100), (9, 0xFFFF_FFFF, 0b1011),
+              (9, 0x00AB_0000, 0b0100), (15, 0x0000_0101, 0b0010), (0, 0xFF00_FEFE, 0xF)]
+    for index, data, strobe in writes:
+        await lite.write(job.CODE_SEL, index)
+        model.write(job.CODE_SEL, index)
+        await lite.write(CODE_CNP, data, strobe)
+        model.write(CODE_CNP, data, strobe)
+    for index in (0, 3, 4, 9, 15, 7):
+        await lite.write(job.CODE_SEL, index)
+        model.write(job.CODE_SEL, index)
+        got = await lite.read(CODE_CNP)
+        assert got == model.read(CODE_CNP), f"code {index}: CODE_CNP {got:#010x}, model {model.read(CODE_CNP):#010x}"
+    await lite.write(job.CODE_SEL, 3)
+    assert await lite.read(CODE_CNP) == CODE_CNP_MASK
+    await lite.write(job.CODE_SEL, 9)
+    assert await lite.read(CODE_CNP) == 0x00AB_0101
+
+
+@cocotb.test(timeout_time=60_000 * CLK_NS, timeout_unit="ns")
+async def code_cnp_lock(dut):
+    """CODE_CNP is locked while its code is valid or BUSY and keeps its value through INVALIDATE."""
+    lite = await start(dut)
+    table = build_table(16, 4, W17_ROWS, seed=31, kind=1, offset=5)
+    written = cnp_word(table)
+    assert written == 0x0005_0101
+
+    # locked while the code's own commit runs
+    await program(lite, 6, table)
+    await lite.write(job.CODE_CTRL, job.CODE_COMMIT)
+    await lite.write(CODE_CNP, 0x0077_0000)
+    assert await lite.read(job.CODE_STATUS) & 2, "the commit ended before the CODE_CNP write could be checked"
+    assert await commit_end(lite, dut) == 1
+    assert await lite.read(CODE_CNP) == written
+    check_bus(dut, 6, table.bus(), "code 6 after its commit")
+
+    # locked while valid, kept through INVALIDATE
+    await lite.write(CODE_CNP, 0)
+    assert await lite.read(CODE_CNP) == written
+    await lite.write(job.CODE_CTRL, job.CODE_INVALIDATE)
+    assert await lite.read(CODE_CNP) == written
+    assert await lite.read(job.CODE_VALID) == 0
+
+    # locked while a job still uses the invalidated code
+    assert await commit_table(lite, dut, 6, table) == 1
+    dut.code_in_use.value = 1 << 6
+    await lite.write(job.CODE_CTRL, job.CODE_INVALIDATE)
+    await lite.write(CODE_CNP, 0x0033_0100)
+    assert await lite.read(job.CODE_STATUS) & 2
+    assert await lite.read(CODE_CNP) == written
+    dut.code_in_use.value = 0
+    await lite.write(CODE_CNP, 0x0033_0101)
+    assert await lite.read(CODE_CNP) == 0x0033_0101
+
+    # the new value reaches the code struct at the next commit
+    assert await commit(lite, dut) == 1
+    check_bus(dut, 6, table.changed(offset=0x33).bus(), "code 6 committed again")
+
+    # another code's CODE_CNP is free while code 6 is valid
+    await lite.write(job.CODE_SEL, 7)
+    await lite.write(CODE_CNP, 0x0044_0101)
+    assert await lite.read(CODE_CNP) == 0x0044_0101
+    await lite.write(job.CODE_SEL, 6)
+    assert await lite.read(CODE_CNP) == 0x0033_0101
+
+
+@cocotb.test(timeout_time=400_000 * CLK_NS, timeout_unit="ns")
+async def check_node_refusals(dut):
+    """Row weights against the check-node kind, CHECK_NODE against the other reasons, and the
+    kind and offset of every accepted code on the code struct."""
+    lite = await start(dut)
+    cases = check_node_cases()
+    for index, (name, table, reason) in enumerate(cases):
+        expected = table.model_code().check()
+        assert expected == reason, f"{name}: the model gives reason {expected}, the specification {reason}"
+        status = await commit_table(lite, dut, index % 16, table)
+        assert status >> 4 == reason and status & 1 == int(reason == codes.ACCEPTED), (
+            f"{name}: status {status:#x}, expected reason {reason}")
+        if reason == codes.ACCEPTED:
+            check_bus(dut, index % 16, table.bus(), name)
+            assert int(dut.code_valid.value) >> (index % 16) & 1
+            await lite.write(job.CODE_CTRL, job.CODE_INVALIDATE)
+
+
+@cocotb.test(timeout_time=100_000 * CLK_NS, timeout_unit="ns")
+async def check_node_busy_first(dut):
+    """REASON 10 comes ahead of CHECK_NODE, on a valid code and during another code's commit."""
+    lite = await start(dut)
+    w17 = build_table(16, 4, W17_ROWS, seed=31, kind=1, offset=5)
+    w13 = build_table(16, 4, W13_ROWS, seed=33)
+    assert await commit_table(lite, dut, 1, w17) == 1
+    await lite.write(job.CODE_CTRL, job.CODE_COMMIT)
+    assert await lite.read(job.CODE_STATUS) == (codes.BUSY << 4) | 1
+    check_bus(dut, 1, w17.bus(), "code 1 after a refused commit")
+
+    await program(lite, 2, w17)
+    await program(lite, 3, w13)
+    await lite.write(job.CODE_SEL, 2)
+    await lite.write(job.CODE_CTRL, job.CODE_COMMIT)
+    await lite.write(job.CODE_SEL, 3)
+    await lite.write(job.CODE_CTRL, job.CODE_COMMIT)
+    assert await lite.read(job.CODE_STATUS) == codes.BUSY << 4
+    await lite.write(job.CODE_SEL, 2)
+    assert await commit_end(lite, dut) == 1
+    await lite.write(job.CODE_SEL, 3)
+    assert await lite.read(job.CODE_STATUS) == codes.BUSY << 4
+    assert await commit(lite, dut) == CHECK_NODE << 4
+
+
+@cocotb.test(timeout_time=100_000 * CLK_NS, timeout_unit="ns")
+async def invalidate_during_commit(dut):
+    """An INVALIDATE of the code whose commit runs is ignored, one of another code acts at once."""
+    lite = await start(dut)
+    w17 = build_table(16, 4, W17_ROWS, seed=31, kind=1, offset=5)
+    for index, table, reason in ((2, w17, codes.ACCEPTED), (3, w17.changed(kind=0), CHECK_NODE)):
+        await program(lite, index, table)
+        await lite.write(job.CODE_CTRL, job.CODE_COMMIT)
+        await lite.write(job.CODE_CTRL, job.CODE_INVALIDATE)
+        assert await lite.read(job.CODE_STATUS) & 2, f"code {index}: the commit ended before the INVALIDATE"
+        status = await commit_end(lite, dut)
+        assert status == (reason << 4) | int(reason == codes.ACCEPTED), f"code {index}: status {status:#x}"
+        valid = int(reason == codes.ACCEPTED) << index
+        assert await lite.read(job.CODE_VALID) & (1 << index) == valid, f"code {index}: CODE_VALID"
+    check_bus(dut, 2, w17.bus(), "code 2")
+
+    # a second INVALIDATE once BUSY has cleared acts
+    await lite.write(job.CODE_SEL, 2)
+    await lite.write(job.CODE_CTRL, job.CODE_INVALIDATE)
+    assert await lite.read(job.CODE_VALID) & 0b100 == 0
+    assert await lite.read(job.CODE_STATUS) & 3 == 0
+
+    # the commit of code 5 runs while code 4 is invalidated
+    assert await commit_table(lite, dut, 4, build_table(16, 3, SMALL_ROWS, seed=1)) == 1
+    await program(lite, 5, build_table(16, 4, W22_ROWS, seed=32, kind=1))
+    await lite.write(job.CODE_CTRL, job.CODE_COMMIT)
+    await lite.write(job.CODE_SEL, 4)
+    await lite.write(job.CODE_CTRL, job.CODE_INVALIDATE)
+    assert await lite.read(job.CODE_VALID) & 0b1_0000 == 0
+    await lite.write(job.CODE_SEL, 5)
+    assert await lite.read(job.CODE_STATUS) & 2, "the commit of code 5 ended before the INVALIDATE of code 4"
+    assert await commit_end(lite, dut) == 1
+    assert await lite.read(job.CODE_VALID) & 0b11_0000 == 0b10_0000
 
 
 def coalesce_reference(events, count, timer, cycles):
@@ -1663,7 +1868,8 @@ REGS_TESTS = [
     "access_right_after_reset", "abort_command", "hist_registers", "hist_window_reads", "hist_read_ordering",
     "write_behind_stalled_read", "read_behind_stalled_write", "read_and_write_with_stalled_responses",
     "random_access_order", "weight3_commit_and_links", "weight3_refusals", "weight3_entry_windows",
-    "weight3_code_count", "weight3_writes_during_link_walk",
+    "weight3_code_count", "weight3_writes_during_link_walk", "code_cnp_register", "code_cnp_lock",
+    "check_node_refusals", "check_node_busy_first", "invalidate_during_commit",
 ]
 
 
@@ -1720,6 +1926,9 @@ int main(void) {
   printf("hist_ctrl %u %u\n", KL_HIST_CTRL_ENABLE | (KL_HIST_FILTER_COMBINED << KL_HIST_CTRL_FILTER_SHIFT) |
          KL_HIST_CTRL_READ_CLEAR, KL_HIST_CLEAR_CODE(15) | KL_HIST_CLEAR_CODE(0));
   printf("resets %u %u\n", KL_DEF_ITER_RESET, KL_CNP_OFFSET_RESET);
+  printf("cnp %u %u %u %u %u\n", KL_CODE_CNP, KL_CODE_CNP_KIND | KL_CODE_CNP_OFFSET_EN | KL_CODE_CNP_OFFSET_MASK,
+         (KL_CODE_CNP_KIND_TEMS * KL_CODE_CNP_KIND) | KL_CODE_CNP_OFFSET_EN | (200u << KL_CODE_CNP_OFFSET_SHIFT),
+         KL_CODE_CNP_KIND_EMS, KL_REASON_CHECK_NODE);
   return 0;
 }
 """
@@ -1762,3 +1971,7 @@ def test_register_header(tmp_path):
     # HIST_CTRL: [0] ENABLE, [2:1] FILTER with 2 for combined decodes, [3] READ_CLEAR
     assert [int(v) for v in lines["hist_ctrl"].split()] == [0b1101, 0x8001]
     assert [int(v) for v in lines["resets"].split()] == [job.DEF_ITER_RESET, job.CNP_OFFSET_RESET]
+    tems = codes.Code(16, 2, 1, [(0, 0, 0, 1)] * 4, kind=codes.TEMS, offset=200)
+    assert [int(v) for v in lines["cnp"].split()] == [
+        job.CODE_CNP, job.Registers.CODE_MASKS[job.CODE_CNP], tems.cnp, 0, codes.CHECK_NODE,
+    ]

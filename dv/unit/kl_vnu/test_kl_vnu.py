@@ -11,6 +11,7 @@ from cocotb.triggers import FallingEdge
 
 import kl_sim
 from klmodel import ems
+from unit.kl_structs import CTL, ctl_beat, ctl_valid, pack_ctl, random_ctl
 
 CLK_NS = 10
 LANES = 16
@@ -40,18 +41,6 @@ for shared in (NO, YES, FLAT0, FLAT255):
 
 def seed():
     return int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
-
-
-def pack_ctl(valid, beat, edge_idx=0, dc=0, tag=0):
-    return (int(valid) << 16) | (beat << 12) | (edge_idx << 8) | (dc << 4) | tag
-
-
-def ctl_valid(word):
-    return (word >> 16) & 1
-
-
-def ctl_beat(word):
-    return (word >> 12) & 0xF
 
 
 def pack_costs(costs):
@@ -321,13 +310,13 @@ def drive_second(port, flags, slot, side):
 
 def drive_msg(dut, slots, step, rng, side):
     if step is None:
-        ctl = pack_ctl(0, rng.randrange(BEATS), rng.randrange(16), rng.randrange(16), rng.randrange(16))
+        ctl = random_ctl(rng, 0, rng.randrange(BEATS))
         dut.msg_in_ctl.value = ctl
         dut.msg_in_cost.value = noise(rng, LANES * 32)
         return ctl
     index, beat = step
     slot = slots[index]
-    ctl = pack_ctl(1, beat, index % 13, 3 + index % 10, index % 16)
+    ctl = pack_ctl(1, beat, index % 24, 3 + index % 22, index % 16)
     dut.msg_in_ctl.value = ctl
     dut.msg_in_cost.value = pack_costs(slot["icost"][:, 4 * beat : 4 * beat + 4])
     if beat == 0:
@@ -349,13 +338,13 @@ def drive_msg(dut, slots, step, rng, side):
 
 def drive_dec(dut, slots, step, rng, side):
     if step is None:
-        ctl = pack_ctl(0, rng.randrange(BEATS), rng.randrange(16), rng.randrange(16), rng.randrange(16))
+        ctl = random_ctl(rng, 0, rng.randrange(BEATS))
         dut.dec_in_ctl.value = ctl
         dut.dec_in_cost.value = noise(rng, LANES * 32)
         return ctl
     index, beat = step
     slot = slots[index]
-    ctl = pack_ctl(1, beat, index % 13, 3 + index % 10, (index * 7) % 16)
+    ctl = pack_ctl(1, beat, index % 24, 3 + index % 22, (index * 7) % 16)
     dut.dec_in_ctl.value = ctl
     dut.dec_in_cost.value = pack_costs(slot["icost"][:, 4 * beat : 4 * beat + 4])
     if beat == 0:
@@ -442,7 +431,7 @@ def decision_ctl(ctl):
     """The decision path's control word: valid on beat 0 alone."""
     if ctl_valid(ctl) and ctl_beat(ctl) == 0:
         return ctl
-    return ctl & ~(1 << 16)
+    return ctl & ~(1 << (CTL.width - 1))
 
 
 # tests
