@@ -101,7 +101,7 @@ merged report shows them.
      - QueueCornerTest (2)
    * - ``refuse_<reason>``
      - CODE_STATUS.REASON reads that reason after a commit, one point for
-       each of the ten reasons (``refuse_dimensions`` to ``refuse_busy``).
+       each of the eleven reasons (``refuse_dimensions`` to ``refuse_check_node``).
      - RegisterTest (1 to 7 each)
    * - ``status_<name>``
      - A completion record with that status is read from the ring, one point
@@ -385,7 +385,7 @@ of HIST_CLEAR returns 0, and that HIST_BUSY reads 1 while a pass must still run
        several byte strobes, five short decodes on codes 0 and 15, writes to
        the window, bin 0 read with READ_CLEAR, and HIST_CLEAR with bytes 2
        and 3 only and then byte 1 only.
-     - ID 0x4B4C0102, STATUS 0x3 and then 0x1 once HIST_BUSY falls, every
+     - ID 0x4B4C0103, STATUS 0x3 and then 0x1 once HIST_BUSY falls, every
        read of the window and of HIST_CTRL against the model.
    * - HistTrafficTest
      - 24 decodes on n192_r12, n288_r23 and n384_r13 at several Eb/N0 points
@@ -605,7 +605,7 @@ that way.
        read of entry 48 and a write of entry 71 of code 6, which held 72
        entries, in the first cycles after it, while the code table is
        cleared.
-     - ID reads 0x4B4C0102, the release 1.0 registers behave as the job
+     - ID reads 0x4B4C0103, the release 1.0 registers behave as the job
        model's register map, and each refused code reads the reason that the
        model gives, the lower one where two rules are broken. n192_r12 is
        accepted. The gaps at 0x1C0 and 0x360 read 0 and hold nothing. After
@@ -706,3 +706,154 @@ Not covered
 * The mixed traffic tests keep each HARQ slot on one ring, so the order of
   jobs on a slot is the ring order. Two rings on one slot are tested only in
   HarqTest.
+
+Trellis-EMS tests
+-----------------
+
+The tests in ``dv/top/tems_tests.py`` (``dv/top/test_top_tems.py``) run the
+T-EMS test codes (``t_*.json``) through the same testbench as the other
+top-level tests, with random backpressure and a random start state, and
+compare every record and output buffer with the job model. The model decodes a
+code committed with KIND 1 by the algorithm of the design document, section
+"Trellis-EMS check node", and takes the offset of each decode from the code's
+CODE_CNP or from CNP_OFFSET. The codes are t_n384_r56_w3 (rows of weight 17),
+t_n384_rw22 (rows of 22, 22, 12 and 12), t_n192_r12 (n192_r12 committed as a
+T-EMS code) and the T-EMS codes with punctured and shortened symbols, with a
+row of weight 3 and at Z = 64, which the tests pick from the code files by
+those properties. Where a frame must end in a given way, the test draws frames
+from the channel until the model decodes one that way.
+
+The testbench writes CODE_CNP whenever it programs a code, 0 for an EMS code
+without an offset, because a table entry keeps the value of the code it held
+before. The release 1.0 RegisterTest, which commits every code file, therefore
+checks the refused T-EMS codes in ``dv/tests/cases/codes`` too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Test
+     - Stimulus
+     - Checked
+   * - TemsRegisterTest
+     - ID, then reset values and a read-back of every register of release
+       1.0, CODE_COUNT, CODE_CNP, entries 47, 48 and 71 and a few undefined
+       addresses. CODE_CNP of three entries with its reserved bits set, and
+       with byte strobes. t_n192_r12 committed, then CODE_CNP written and
+       COMMIT again. CODE_CNP written as 0 during the commit of
+       t_n384_r56_w3, then INVALIDATE. Commits of t_n384_r56_w3 and
+       t_n384_rw22 with KIND 0, of rows of 13 and 16 and of 2 with either
+       kind, of a row of 23 (an extra parity entry) with either kind, and of
+       a row of 17 with a coefficient of 0 and KIND 0.
+     - ID reads 0x4B4C0103 and the other registers behave as the job model's
+       register map. CODE_CNP reads 0 after reset and keeps 0x00FF0101 of a
+       write. It ignores writes while its code is valid or its commit runs,
+       and keeps its value through INVALIDATE. COMMIT of a valid code gives
+       REASON 10. Each refusal reads the reason that the model gives, which
+       must be the one the case was built for: CHECK_NODE for a row above 12
+       with KIND 0, ROW_WEIGHT for a row of 2, PARITY for the row of 23 and
+       ENTRY before CHECK_NODE.
+   * - TemsDecodeSweepTest
+     - A frame of each T-EMS code on four rings, at the second and fourth of
+       its Eb/N0 points in turn (one where some frames fail and one where
+       nearly all converge), with random RV and ITER (2 or 3). Every other
+       frame has a random E of half to twice the buffer. Then half the buffer
+       of the punctured code sent noise-free, and the Z = 64 code with every
+       LLR at 0.
+     - Output bits, ITERATIONS and SYNDROME_WEIGHT equal to the model, and at
+       least one frame needs a second iteration.
+   * - TemsEncodeTest (``make test-slow``)
+     - An encode of each T-EMS code with E past the buffer, and one with E
+       shorter for every other code, then a decode of each full-length output
+       as noise-free LLRs.
+     - Rate-matched bits equal to the model, the codeword behind them has
+       H c = 0 by galois, and every decode is OK after one iteration.
+   * - TemsInterleaveTest
+     - n192_r12 (EMS), t_n384_r56_w3 and n192_r12 on one ring, so that the
+       decoder takes a T-EMS frame beside an EMS one and then an EMS frame
+       beside a T-EMS one. Then t_n384_rw22, the T-EMS code with a row of 3,
+       t_n384_rw22 and n384_r13 back to back.
+     - Every frame equal to the model, and ``row_weight_22_then_3`` counted
+       twice. The cycles of the mixed stream are logged.
+   * - TemsHarqAbortTest (``make test-slow``)
+     - NEW and two COMBINEs of one t_n192_r12 codeword on one slot, the last
+       with half the buffer. An abort 1,500 cycles after the LLRs of a
+       30-iteration t_n384_r56_w3 frame arrived, beside an n192_r12 frame,
+       and then a COMBINE onto its slot. A t_n192_r12 frame that fails at 6
+       iterations beside three that converge at iteration 2 or 3.
+     - Records and outputs equal to the model (ABORTED with COMBINED = 1 for
+       the aborted frame), and SLOT_VALID equal to the model's at the end.
+   * - TemsOffsetTest
+     - CNP_OFFSET set to 5, and four codes: n192_r12 with OFFSET 1,
+       t_n192_r12 with OFFSET 6, and both without OFFSET_EN. A frame of
+       each on two rings, with ITER 6, each drawn so that the model decodes
+       it differently with either of the other two offsets, and converging
+       where such a frame turns up within 12 tries.
+     - Every frame equal to the model with its own code's offset.
+   * - TemsResetTest
+     - Three 4-iteration t_n384_r56_w3 frames and an n192_r12 frame, and a
+       reset 500 to 2,000 cycles after the first frame's LLRs arrived, with
+       the memory reset too. A CODE_CNP write is offered in the first cycle
+       after reset. Then the codes are programmed again and three frames
+       decode.
+     - The write is answered OKAY and read back, every other register reads
+       its reset value, and the frames after the reset equal the model.
+   * - TemsAcceptanceTest (``make test-slow``)
+     - 100 frames of t_n384_r56_w3, t_n384_rw22 and the punctured T-EMS code
+       at four Eb/N0 points each, on four rings, with random RV and E.
+     - Every frame equal to the model.
+   * - TemsThroughputTest (``make test-slow``)
+     - 24 back-to-back frames that run 6 iterations, with a 200-cycle read
+       latency and no backpressure, of t_n384_r56_w3, of t_n384_rw22, of
+       t_n192_r12, and of n192_r12 and t_n384_r56_w3 in turn.
+     - Cycles per frame from the completion at a quarter of the stream to
+       the one at three quarters, printed. No target is given for T-EMS codes
+       or mixed streams.
+
+The cover points below are counted in every top-level run. The first five are
+counted from what the testbench sends and sees and from the model's view of each
+matched frame, and the two slot points from a registered event inside the
+decoder's frame side, like the ``w3_`` points. The counts are those of one run
+of the named test on the simulator with seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Point
+     - Counted when
+     - Test (count)
+   * - ``refuse_check_node``
+     - CODE_STATUS.REASON reads CHECK_NODE after a commit.
+     - TemsRegisterTest (4)
+   * - ``tems_row_above_12``
+     - A decoded frame of a T-EMS code with a row above 12 matched the model.
+     - TemsDecodeSweepTest (4)
+   * - ``tems_output_from_r``
+     - A decoded frame of a T-EMS code matched the model, and in the first
+       layer of its first iteration the model priced at least one output
+       entry from R. That layer meets only uniform messages, so the check
+       does not depend on the offset.
+     - TemsDecodeSweepTest (8)
+   * - ``code_offset_in_use``
+     - A decoded frame of a code with OFFSET_EN set matched the model.
+     - TemsOffsetTest (2)
+   * - ``row_weight_22_then_3``
+     - The block starts the LLR fetch of a job whose code has row weight 3
+       right after one whose code has row weight 22.
+     - TemsInterleaveTest (2)
+   * - ``tems_slot0_beside_ems``, ``tems_slot1_beside_ems``
+     - Decoder slot 0, or slot 1, decodes a T-EMS frame while the other slot
+       decodes an EMS frame.
+     - TemsInterleaveTest
+
+The T-EMS tests leave the following to other benches or do not see it at the
+ports:
+
+* Rows of weight 23 and 24 cannot occur in a legal code and are driven only
+  in the check node's own testbench.
+* Which frames share the decoder is not visible at the ports, so the slot
+  points rest on the decoder's own event and are not counted on a netlist.
+* ``tems_output_from_r`` looks at the first layer of the first iteration
+  only. Later layers use R too, but whether a frame hit them there is not
+  counted.

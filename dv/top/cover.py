@@ -7,9 +7,9 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from cover_layer import LAYER_POINTS, LayerCoverWatch
+from cover_layer import LAYER_POINTS, SLOT_POINTS, LayerCoverWatch
 from klmodel import code as codes
-from klmodel import job, ratematch
+from klmodel import decoder, gf, job, ratematch, tems
 
 REFUSE_POINTS = {reason: f"refuse_{name.lower()}" for reason, name in codes.REASON_NAMES.items() if reason}
 STATUS_POINTS = {status: f"status_{name.lower()}" for status, name in job.STATUS_NAMES.items()}
@@ -40,6 +40,14 @@ HIST_POINTS = [
     "hist_bin0_read_clear",
 ]
 
+# counted from what the T-EMS tests send and from the model's view of each matched frame
+TEMS_POINTS = [
+    "tems_row_above_12",
+    "tems_output_from_r",
+    "code_offset_in_use",
+    "row_weight_22_then_3",
+]
+
 POINTS = [
     "punctured_all_zero_llrs",
     "shortened_bit_exact",
@@ -62,6 +70,8 @@ POINTS = [
     "iteration_limit_30",
     *HIST_POINTS,
     *LAYER_POINTS,
+    *TEMS_POINTS,
+    *SLOT_POINTS,
 ]
 
 ID_DESC = 0
@@ -116,7 +126,39 @@ def decoded_frame_points(code, expected):
         points.append("syndrome_zero_iteration_1")
     if record.status == job.DECODE_FAIL and record.iterations == job.MAX_ITER:
         points.append("iteration_limit_30")
+    if code.offset is not None:
+        points.append("code_offset_in_use")
+    if is_tems(code):
+        if row_weights(code)[1] > 12:
+            points.append("tems_row_above_12")
+        if expected.slot_values is not None and tems_outputs_from_r(code, ratematch.to_soft(code, expected.slot_values)):
+            points.append("tems_output_from_r")
     return points
+
+
+def is_tems(code):
+    return code.kind == codes.TEMS
+
+
+def tems_outputs_from_r(code, soft):
+    """Output entries of the first layer of the first iteration that the T-EMS check node priced
+    from R. That layer meets only uniform messages, so the offset plays no part."""
+    _, _, _, log = decoder.decode(code, soft, 1, job.CNP_OFFSET_RESET, trace=True)
+    layer = log[0][0]["layers"][0]
+    v_sym, v_cost, _ = layer["v2c"]
+    sym = gf.MUL[v_sym, code.layers()[layer["row"]]["coef"][:, None]]
+    z, beta, table = tems.deviations(sym, v_cost)
+    min_cost, min_edge = tems.minima(table)
+    column = tems.extra_column(min_cost, min_edge)
+
+    # R priced an output where taking R out of the column raises its cost
+    costs = tems.edge_costs(min_cost, min_edge, column, sym.shape[-2])
+    without = dict(column, r_cost=np.full_like(column["r_cost"], tems.ABSENT))
+    from_r = costs < tems.edge_costs(min_cost, min_edge, without, sym.shape[-2])
+
+    out_sym, _ = tems.select(z, beta, costs)
+    eta = out_sym ^ (beta[..., None] ^ z)[..., None]
+    return int(np.take_along_axis(from_r, eta, axis=-1).sum())
 
 
 def combine_points(before, staging):
@@ -289,8 +331,11 @@ class CoverMonitor:
             trace.fetch_start = cycle
             if arid == ID_LLR:
                 previous, self.last_fetch_code = self.last_fetch_code, trace.code
-                if previous is not None and row_weights(previous)[1] == 12 and row_weights(trace.code)[0] == 3:
-                    self.cover.hit("row_weight_12_then_3")
+                if previous is not None and row_weights(trace.code)[0] == 3:
+                    if row_weights(previous)[1] == 12:
+                        self.cover.hit("row_weight_12_then_3")
+                    if row_weights(previous)[1] == 22:
+                        self.cover.hit("row_weight_22_then_3")
 
     def descriptor_read(self, start, end, cycle):
         rings = self.env.software.rings

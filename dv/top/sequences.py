@@ -75,14 +75,18 @@ class WriteSeq(RegSequence):
 
 
 class ProgramCodeSeq(RegSequence):
-    """Selects a table entry, writes the code and commits it, then waits for the check to end."""
+    """Selects a table entry, writes the code and commits it, then waits for the check to end.
 
-    def __init__(self, env, index, code, commit=True, count=None):
+    CODE_CNP is written every time, 0 for an EMS code without its own offset, because the entry
+    keeps the value of the code it held before."""
+
+    def __init__(self, env, index, code, commit=True, count=None, cnp=None):
         super().__init__("program_code", env)
         self.index = index
         self.code = code
         self.commit = commit
         self.count = count
+        self.cnp = cnp
         self.status = None
 
     async def body(self):
@@ -94,6 +98,7 @@ class ProgramCodeSeq(RegSequence):
         await self.write(job.CODE_K0_01, k0_01)
         await self.write(job.CODE_K0_23, k0_23)
         await self.write(job.CODE_COUNT, count)
+        await self.write(job.CODE_CNP, self.code.cnp if self.cnp is None else self.cnp)
         for number, value in enumerate(entries):
             await self.write(job.entry_address(number), value)
         if self.commit:
