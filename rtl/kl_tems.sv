@@ -16,6 +16,9 @@ module kl_tems
     output kl_pair_t     out_pair
 );
 
+  // Kept a class of its own in Verilator, so the 16 engines of a CNP share one copy of the code
+  /* verilator no_inline_module */
+
   kl_tems_cmd_t cmd_q;
   kl_tems_table_t table_next;
   kl_sym_t [MAX_RW-1:0] in_z;

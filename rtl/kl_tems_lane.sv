@@ -5,10 +5,9 @@
 module kl_tems_lane
   import kl_pkg::*;
   import kl_tems_pkg::*;
-#(
-    parameter int unsigned Eta = 1
-) (
+(
     input  logic            clk,
+    input  kl_sym_t         top_bit,
     input  logic            load,
     input  kl_tems_minima_t own,
     input  logic            price,
@@ -21,8 +20,15 @@ module kl_tems_lane
     output kl_tems_column_t column
 );
 
+  // Keep the lane a class of its own in Verilator. Flattened, the 1008 lanes of a CNP
+  // made its C++ model too large to build for coverage.
+  /* verilator no_inline_module */
+
   localparam int unsigned KeyBits = COST_BITS + 1;
-  localparam int unsigned HighBit = $clog2(Eta + 1) - 1;
+
+  // A two-bit position can address a fourth entry, which no pick reaches. The tables below
+  // get four entries, the last absent, so no read passes the end of an array.
+  localparam int unsigned Slots = 4;
 
   // An absent price is all ones, above every cost
   typedef logic [KeyBits-1:0] key_t;
@@ -63,7 +69,9 @@ module kl_tems_lane
   best_t q_best_q;
   best_t r_best_q;
   logic enable;
-  key_t [MINIMA-1:0][MINIMA-1:0] sum;
+  key_t sum[Slots][Slots];
+  kl_tems_edge_t edge1[Slots];
+  kl_tems_edge_t edge2[Slots];
   choice_t q_choice_q;
   choice_t r_choice_q;
 
@@ -101,35 +109,50 @@ module kl_tems_lane
     price_t result;
     key_t cross1;
     key_t cross2;
-    kl_tems_edge_t edge1;
-    kl_tems_edge_t edge2;
+    kl_tems_edge_t first1;
+    kl_tems_edge_t first2;
     cross1 = sum[choice.pick1.first][choice.pick2.second];
     cross2 = sum[choice.pick1.second][choice.pick2.first];
-    edge1  = list1.entry[choice.pick1.first].edge_idx;
-    edge2  = list2.entry[choice.pick2.first].edge_idx;
+    first1 = edge1[choice.pick1.first];
+    first2 = edge2[choice.pick2.first];
     if (choice.split) begin
       result.key  = sum[choice.pick1.first][choice.pick2.first];
-      result.path = '{edge1, edge2};
+      result.path = '{first1, first2};
     end else if (cross1 <= cross2) begin
       result.key  = cross1;
-      result.path = '{edge1, list2.entry[choice.pick2.second].edge_idx};
+      result.path = '{first1, edge2[choice.pick2.second]};
     end else begin
       result.key  = cross2;
-      result.path = '{list1.entry[choice.pick1.second].edge_idx, edge2};
+      result.path = '{edge1[choice.pick1.second], first2};
     end
     return result;
   endfunction
 
   // Sums of every two entries, absent when either is. The third entries together are never priced.
   always_comb begin
+    for (int first = 0; first < Slots; first++) begin
+      for (int second = 0; second < Slots; second++) begin
+        sum[first][second] = '1;
+      end
+    end
     for (int first = 0; first < MINIMA; first++) begin
       for (int second = 0; second < MINIMA; second++) begin
-        sum[first][second] = '1;
         if (32'(list1.count) > first && 32'(list2.count) > second &&
             (first < MINIMA - 1 || second < MINIMA - 1)) begin
           sum[first][second] = add_costs(list1.entry[first].cost, list2.entry[second].cost);
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int position = 0; position < Slots; position++) begin
+      edge1[position] = NO_EDGE;
+      edge2[position] = NO_EDGE;
+    end
+    for (int position = 0; position < MINIMA; position++) begin
+      edge1[position] = list1.entry[position].edge_idx;
+      edge2[position] = list2.entry[position].edge_idx;
     end
   end
 
@@ -148,7 +171,7 @@ module kl_tems_lane
   end
 
   // pricing
-  assign enable = price && !eta1[HighBit];
+  assign enable = price && (eta1 & top_bit) == '0;
 
   always_ff @(posedge clk) begin
     q_price_q <= enable ? price_pair(q_choice_q) : Absent;

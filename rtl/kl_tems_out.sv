@@ -25,7 +25,8 @@ module kl_tems_out
 
   typedef kl_tems_column_t [Group-1:0] column_group_t;
 
-  kl_tems_column_t [DEVIATIONS:1] column_q;
+  kl_tems_column_t column_q[1:DEVIATIONS];
+  kl_tems_column_t column_by_eta[GF_SIZE];
   kl_sym_t [MAX_RW-1:0] z_q;
   kl_sym_t beta_q;
   logic busy_q;
@@ -97,6 +98,13 @@ module kl_tems_out
   end
 
   // fetch the four columns of the group
+  always_comb begin
+    column_by_eta[0] = '0;
+    for (int eta = 1; eta <= DEVIATIONS; eta++) begin
+      column_by_eta[eta] = column_q[eta];
+    end
+  end
+
   always_ff @(posedge clk) begin
     logic [HighBits-1:0] high;
     high = shift_group_q ^ shift_q[GF_BITS-1:LowBits];
@@ -105,10 +113,7 @@ module kl_tems_out
     fetch_low_q   <= shift_q[LowBits-1:0];
     fetch_zero_q  <= high == '0;
     for (int low = 0; low < Group; low++) begin
-      fetch_column_q[low] <= '0;
-      for (int eta = 1; eta <= DEVIATIONS; eta++) begin
-        if (kl_sym_t'(eta) == {high, LowBits'(low)}) fetch_column_q[low] <= column_q[eta];
-      end
+      fetch_column_q[low] <= column_by_eta[{high, LowBits'(low)}];
     end
   end
 

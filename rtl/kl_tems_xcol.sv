@@ -23,8 +23,9 @@ module kl_tems_xcol
     output kl_sym_t                       beta
 );
 
-  kl_tems_table_t scan_q;
-  kl_tems_table_t swapped;
+  // Unpacked, so that the swap and the lanes' taps index whole entries
+  kl_tems_minima_t scan_q[GF_SIZE];
+  kl_tems_minima_t swapped[GF_SIZE];
   kl_sym_t [MAX_RW-1:0] z_q;
   kl_sym_t beta_q;
   logic busy_q;
@@ -50,7 +51,9 @@ module kl_tems_xcol
 
   always_ff @(posedge clk) begin
     if (cmd.scan_load) begin
-      scan_q <= table_next;
+      for (int entry = 0; entry < GF_SIZE; entry++) begin
+        scan_q[entry] <= table_next[entry];
+      end
     end else if (cmd.scan_swap) begin
       scan_q <= swapped;
     end
@@ -63,10 +66,11 @@ module kl_tems_xcol
   assign columns[0] = '0;
 
   for (genvar eta = 1; eta < GF_SIZE; eta++) begin : g_lane
-    kl_tems_lane #(
-        .Eta(eta)
-    ) u_lane (
+    // The lane's eta is a constant port rather than a parameter, so the 63 lanes stay
+    // one module for simulators that build a copy of the code per parameter value.
+    kl_tems_lane u_lane (
         .clk       (clk),
+        .top_bit   (kl_sym_t'(1) << ($clog2(eta + 1) - 1)),
         .load      (cmd.scan_load),
         .own       (table_next[eta]),
         .price     (cmd.scan_price),
