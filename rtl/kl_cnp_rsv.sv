@@ -352,6 +352,66 @@ module kl_cnp_rsv
         out_hit_q[store] == (age_q[store] == OutGoAge[store_dc_q[store]]))
     else $error("kl_cnp_rsv: start flag of row store %0d out of step with its age", store);
   end
+
+  // The latest admitted row, to check both ports against the output schedules of the
+  // interface functions rather than against the table's own times
+  typedef int unsigned check_by_row_t[2*DcValues];
+
+  /* verilator coverage_off */  // constant functions, evaluated at elaboration only
+  function automatic check_by_row_t check_table(int unsigned port);
+    check_by_row_t cycles;
+    for (int unsigned kind = 0; kind < 2; kind++) begin
+      for (int unsigned dc = 0; dc < DcValues; dc++) begin
+        logic tems;
+        tems = kind == int'(KL_CNP_TEMS);
+        cycles[kind*DcValues+dc] = 0;
+        if (dc >= MinDc && dc <= (tems ? TemsMaxDc : MaxDc)) begin
+          case (port)
+            0: cycles[kind*DcValues+dc] = Lead + MSG_LEN * dc - 1;
+            1: cycles[kind*DcValues+dc] = Lead + kl_kind_out_start(kl_cnp_kind_t'(kind), dc,
+                tems ? 0 : dc - 1);
+            default: cycles[kind*DcValues+dc] = Lead + MSG_LEN - 1 +
+                kl_kind_out_start(kl_cnp_kind_t'(kind), dc, tems ? dc - 1 : 0);
+          endcase
+        end
+      end
+    end
+    return cycles;
+  endfunction
+  /* verilator coverage_on */
+
+  localparam check_by_row_t CheckInLast = check_table(0);
+  localparam check_by_row_t CheckOutFirst = check_table(1);
+  localparam check_by_row_t CheckOutLast = check_table(2);
+  localparam int unsigned CheckAgeMax = 1 << 16;
+
+  logic check_any_q;
+  logic [RW_BITS:0] check_row_q;
+  int unsigned check_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_any_q <= 1'b0;
+      check_row_q <= '0;
+      check_age_q <= 0;
+    end else if (accept) begin
+      check_any_q <= 1'b1;
+      check_row_q <= {rsv_kind, rsv_dc};
+      check_age_q <= 1;
+    end else if (check_age_q < CheckAgeMax) begin
+      check_age_q <= check_age_q + 1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && check_any_q |-> check_age_q + Lead > CheckInLast[check_row_q])
+  else $error("kl_cnp_rsv: input port booked while the previous row's input runs");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && check_any_q |->
+      check_age_q + CheckOutFirst[{rsv_kind, rsv_dc}] > CheckOutLast[check_row_q])
+  else $error("kl_cnp_rsv: first output of a %s row of weight %0d before the last of the row before",
+              rsv_kind == KL_CNP_TEMS ? "T-EMS" : "EMS", rsv_dc);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -785,6 +785,22 @@ module kl_cnp_sched
       store_valid[store] && out_hit[store] |-> out_go && out_ptr_q == store)
     else $error("kl_cnp_sched: output port not free at row start");
   end
+
+  // T-EMS output times
+  for (genvar dc = MinDc; dc <= TemsMaxDc; dc++) begin : g_tems_out_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tems_accept && rsv_dc == RW_BITS'(dc) |-> ##(Lead + kl_tems_out_start(dc, 0))
+        out_ctl.valid && out_sel == KL_CNP_TEMS && out_ctl.dc == RW_BITS'(dc) &&
+        out_ctl.edge_idx == '0 && out_ctl.beat == '0)
+    else $error("kl_cnp_sched: first output of a T-EMS row of weight %0d off its time", dc);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_ctl.valid && out_sel == KL_CNP_TEMS &&
+      !(out_ctl.beat == BEAT_BITS'(MSG_LEN - 1) && out_ctl.edge_idx == out_ctl.dc - 1'b1) |=>
+      out_ctl.valid && out_sel == KL_CNP_TEMS && out_ctl.dc == $past(out_ctl.dc) &&
+      {out_ctl.edge_idx, out_ctl.beat} == $past({out_ctl.edge_idx, out_ctl.beat}) + 1'b1)
+  else $error("kl_cnp_sched: T-EMS output beat out of sequence");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

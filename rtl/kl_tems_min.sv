@@ -144,6 +144,50 @@ module kl_tems_min
   end
 
 `ifndef SYNTHESIS
+  // The minima of an eta are in (cost, edge) order and come from different edges
+  function automatic logic minima_ok(kl_tems_minima_t minima);
+    for (int first = 0; first < MINIMA; first++) begin
+      for (int second = first + 1; second < MINIMA; second++) begin
+        if (32'(minima.count) > second) begin
+          if (minima.entry[first].edge_idx == minima.entry[second].edge_idx) return 1'b0;
+          if (second == first + 1 && minima.entry[first] >= minima.entry[second]) return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // deviations of each eta in the table's row, counted from the input beats
+  kl_sym_t check_z_q;
+  logic [1:0] check_valid_q;
+  logic [1:0] check_last_q;
+  kl_sym_t [1:0] check_eta_q;
+  logic [DEVIATIONS:1][1:0] check_count_q;
+
+  always_ff @(posedge clk) begin
+    if (cmd.in_valid && cmd.in_beat == '0) check_z_q <= in_pair.sym;
+    check_eta_q <= {check_eta_q[0], in_pair.sym ^ check_z_q};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q <= '0;
+      check_last_q  <= '0;
+      check_count_q <= '0;
+    end else begin
+      check_valid_q <= {check_valid_q[0], cmd.in_valid && cmd.in_beat != '0};
+      check_last_q  <= {check_last_q[0], cmd.in_valid && cmd.in_last};
+      for (int eta = 1; eta <= DEVIATIONS; eta++) begin
+        if (check_last_q[1]) begin
+          check_count_q[eta] <= '0;
+        end else if (check_valid_q[1] && check_eta_q[1] == kl_sym_t'(eta)
+            && check_count_q[eta] != 2'(MINIMA)) begin
+          check_count_q[eta] <= check_count_q[eta] + 1'b1;
+        end
+      end
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
   assert property (@(posedge clk) disable iff (!rst_n) read_valid_q |-> read_eta_q != '0)
   else $error("kl_tems_min: a deviation of 0, the edge's symbols are not distinct");
@@ -159,6 +203,12 @@ module kl_tems_min
 
   assert property (@(posedge clk) disable iff (!rst_n) write_last_q |-> cmd.scan_load)
   else $error("kl_tems_min: a row's last deviation was written without a handover");
+
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid_q |-> minima_ok(inserted))
+  else $error("kl_tems_min: minima of eta %0d out of order or from one edge", write_eta_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) count_q == check_count_q)
+  else $error("kl_tems_min: minima count differs from the row's deviations");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

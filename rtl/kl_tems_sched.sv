@@ -247,6 +247,54 @@ module kl_tems_sched
   assign cmd = cmd_q;
 
 `ifndef SYNTHESIS
+  // age of the latest row and the scan step, for the checks below
+  localparam int unsigned CheckAgeMax = 1 << 16;
+
+  int unsigned check_age_q;
+  logic [RW_BITS-1:0] check_dc_q;
+  logic check_any_q;
+  logic check_blocked_q;
+  int unsigned check_step_q;
+  logic [DcValues-1:0] check_fits;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_age_q <= 0;
+      check_dc_q <= '0;
+      check_any_q <= 1'b0;
+      check_blocked_q <= 1'b1;
+      check_step_q <= CheckAgeMax;
+    end else begin
+      check_blocked_q <= accept;
+      if (accept) begin
+        check_age_q <= 1;
+        check_dc_q <= accept_dc;
+        check_any_q <= 1'b1;
+      end else if (check_age_q < CheckAgeMax) begin
+        check_age_q <= check_age_q + 1;
+      end
+      if (cmd.scan_load) begin
+        check_step_q <= 1;
+      end else if (check_step_q < CheckAgeMax) begin
+        check_step_q <= check_step_q + 1;
+      end
+    end
+  end
+
+  // A weight fits exactly when the latest row has left every set before the new row's
+  // first cycle in it. Nothing fits in the cycle after an accept or after reset.
+  always_comb begin
+    for (int dc = 0; dc < DcValues; dc++) begin
+      check_fits[dc] = !check_blocked_q && dc >= MinDc && dc <= MaxDc;
+      if (check_any_q && (check_age_q + 32'(InputFirst[dc]) <= 32'(InputLast[check_dc_q])
+          || check_age_q + 32'(TableFirst[dc]) <= 32'(TableLast[check_dc_q])
+          || check_age_q + 32'(ScanFirst[dc]) <= 32'(ScanLast[check_dc_q])
+          || check_age_q + 32'(OutFirst[dc]) <= 32'(OutLast[check_dc_q]))) begin
+        check_fits[dc] = 1'b0;
+      end
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> fits_q[accept_dc])
   else $error("kl_tems_sched: row of weight %0d accepted while it does not fit", accept_dc);
@@ -262,6 +310,62 @@ module kl_tems_sched
 
   assert property (@(posedge clk) disable iff (!rst_n) scan_done |-> !out_active_q || out_last)
   else $error("kl_tems_sched: output taken while the previous row still uses it");
+
+  // register sets and fits
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> check_fits[accept_dc])
+  else $error("kl_tems_sched: row of weight %0d accepted into a set that the previous row holds",
+              accept_dc);
+
+  assert property (@(posedge clk) disable iff (!rst_n) fits_q == check_fits)
+  else $error("kl_tems_sched: fits %h where the sets give %h", fits_q, check_fits);
+
+  // fixed command times of every row
+  for (genvar dc = MinDc; dc <= MaxDc; dc++) begin : g_row_check
+    localparam logic [RW_BITS+BEAT_BITS-1:0] LastIndex = (RW_BITS + BEAT_BITS)'(MSG_LEN * dc - 1);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      accept && accept_dc == RW_BITS'(dc) |-> ##(Lead - 1)
+        cmd.in_valid && {cmd.in_edge, cmd.in_beat} == '0 ##(MSG_LEN * dc - 1)
+        cmd.in_valid && cmd.in_last && {cmd.in_edge, cmd.in_beat} == LastIndex ##RMW_CYCLES
+        cmd.scan_load ##(SCAN_STEPS + SCAN_TAIL)
+        cmd.out_load ##1
+        cmd.out_valid && {cmd.out_edge, cmd.out_group} == '0 ##(MSG_LEN * dc - 1)
+        cmd.out_valid && cmd.out_last && {cmd.out_edge, cmd.out_group} == LastIndex)
+    else $error("kl_tems_sched: row of weight %0d off its command times", dc);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd.in_valid && {cmd.in_edge, cmd.in_beat} == '0 |-> check_any_q && check_age_q == Lead - 1)
+  else $error("kl_tems_sched: input of a row that was not accepted");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd.in_valid && !cmd.in_last |=> cmd.in_valid
+      && {cmd.in_edge, cmd.in_beat} == $past({cmd.in_edge, cmd.in_beat}) + 1'b1)
+  else $error("kl_tems_sched: input beat out of sequence");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd.scan_load |-> $past(cmd.in_valid && cmd.in_last, RMW_CYCLES))
+  else $error("kl_tems_sched: minima table handed over away from a row's last write");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd.out_load |-> check_step_q == SCAN_STEPS + SCAN_TAIL)
+  else $error("kl_tems_sched: output set loaded away from the end of a scan");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd.scan_swap == (check_step_q <= SCAN_STEPS)
+      && cmd.scan_price == (check_step_q >= 2 && check_step_q <= SCAN_STEPS + 1)
+      && (!cmd.scan_swap || cmd.scan_dim == kl_tems_swap_dim(GF_BITS'(check_step_q)))
+      && (!cmd.scan_price || cmd.scan_eta1 == kl_tems_gray(GF_BITS'(check_step_q - 1))))
+  else $error("kl_tems_sched: scan step %0d out of order", check_step_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd.out_valid && {cmd.out_edge, cmd.out_group} == '0 |-> $past(cmd.out_load))
+  else $error("kl_tems_sched: output of a row that was not loaded");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd.out_valid && !cmd.out_last |=> cmd.out_valid
+      && {cmd.out_edge, cmd.out_group} == $past({cmd.out_edge, cmd.out_group}) + 1'b1)
+  else $error("kl_tems_sched: output read out of sequence");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
