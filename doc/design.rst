@@ -74,6 +74,22 @@ part and is refused. The full list of commit checks is in the interface
 specification. The code is stored exactly as written, because scaling a row
 would change which symbols win ties in the decoder.
 
+Each code also has its check-node kind, EMS for rows of weight 3 to 12 or
+trellis-EMS for rows of 3 to 24, and an optional offset of its own. kl_regs
+passes CODE_CNP's three fields to the rest of the block in the code struct
+(``cnp_kind``, ``offset_en`` and ``offset`` of ``kl_code_t``) straight from the
+register rather than from a copy taken at commit. The register is locked
+whenever the other code registers are, so it cannot change under a job.
+
+The commit takes the kind when it starts. Its entry walk measures each row as
+a run of entries, and at the end of a run it checks two limits. A run outside
+3 to 24 sets ROW_WEIGHT, and a run above 12 in an EMS code sets CHECK_NODE,
+which is picked after reasons 1 to 9, so it shows only when every check of
+release 1.0 passes. For example, t_n384_r56_w3 committed as EMS walks its 68
+entries, finds four runs of 17 and ends with REASON 11. Committed as T-EMS the
+same walk accepts it. An INVALIDATE written during the code's own commit is
+dropped, and the commit then sets VALID and REASON from its check.
+
 Fixed-point decoding algorithm
 ------------------------------
 
@@ -426,6 +442,10 @@ so the 66-entry code at Z = 16 (w3_c1) takes 147 cycles from request to last
 codeword beat, against 129 for the 48-entry code of release 1.0 (kl_enc
 ``encode_cycles``, under ``make test``).
 
+Rows above 12 need nothing either, and the encoder never reads the code's
+check-node kind. A 68-entry code at Z = 16 with four rows of 17, and one with
+rows of 22, 22, 12 and 12, each take 149 cycles.
+
 Decoder microarchitecture
 -------------------------
 
@@ -626,8 +646,8 @@ weight-3 rows at a lead of 33 cycles. The read and write times of each weight
 are tabulated in the document "Formal proofs", section "Row store lifetime".
 
 The scheduler reserves the CNP for a pass one fixed lead time before the
-pass's first input beat. The reservation table (kl_cnp_rsv) accepts the
-reservation only when a row store is free and its three ECN units and its
+pass's first input beat. The reservation table (kl_cnp_rsv) accepts an EMS
+row only when a row store is free and its three ECN units and its
 output port will be free at the times the new row needs them under this
 schedule. A row that follows a row of a different weight is therefore delayed
 at issue rather than inside the CNP, and every output keeps its fixed time and
@@ -635,48 +655,411 @@ so its RAM time slot. The table counts each store's age from its accept. A store
 the age reaches a unit's start time for that weight, the unit's sequencer in
 kl_cnp_sched takes up the row and drives the unit's commands to all 16 lanes.
 
+Both check nodes in one CNP
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each lane of kl_cnp holds an EMS processor (kl_cnp_proc) and a T-EMS engine
+(kl_tems) side by side. Both see every input beat of the lane, and a mux after
+them picks the one whose row owns the output port in that cycle. One scheduler
+drives both. kl_cnp_sched still sequences the EMS rows, and kl_tems_sched, the
+engine's own sequencer, takes the T-EMS rows that the reservation table hands
+it. The EMS side is sized for rows of weight 3 to 12 (``ems_max_row_weight``)
+and keeps its row stores, ECN schedule and tables exactly as before.
+
+The layer scheduler reserves a row with its weight and its kind
+(``rsv_kind``, held with ``rsv_dc`` until ``rsv_ready``). The reservation
+table looks at the kind first and then at the resources of that kind:
+
+=============  ==========================================  ==========================================
+Resource       EMS row                                     T-EMS row
+=============  ==========================================  ==========================================
+Input port     16 dc cycles from cycle 0                   16 dc cycles from cycle 0
+Row store      one, until its life has passed              none
+ECN units      at their fixed times, as before             none
+T-EMS engine   none                                        every register set, by the engine's fit
+Output port    ``kl_cnp_out_start(dc, dc-1)`` to           ``kl_tems_out_start(dc, 0)`` to
+               ``kl_cnp_out_start(dc, 0) + 15``            ``kl_tems_out_start(dc, dc-1) + 15``
+=============  ==========================================  ==========================================
+
+As before, whether a row of each weight fits is worked out a cycle ahead, now
+once per kind, so ``rsv_ready`` is still a lookup of registered bits. A T-EMS
+row needs both the table's own fit for the two ports and the engine's
+registered ``fits``. A T-EMS row never takes a row store, never moves the
+store allocation pointer and never books an ECN unit, so the EMS rows around
+it are scheduled exactly as if it were not there, apart from the shared ports.
+An EMS-only stream is therefore accepted in the same cycles and gives the same
+outputs at the same times as a build without the engine.
+
+Output port
+^^^^^^^^^^^
+
+Both kinds share one output busy count, which is booked in admission order. A
+row is accepted only if its first output beat comes after the last output beat
+of the row accepted before it. Because every booked window is later than the
+one before, this is the last output beat of every earlier row, whatever their
+kinds. Output windows therefore never overlap, and rows leave the port in the
+order they were accepted. The input port works the same way with its own
+count, which covers 16 dc cycles for either kind.
+
+EMS outputs keep their descending edge order and times. A T-EMS row sends its
+edges in ascending order, back to back, edge k from row cycle
+``kl_tems_out_start(dc, k) = 16 dc + tems_out_delay + 16 k``, with found = 16.
+With ``tems_out_delay`` at 91 cycles:
+
+=========  ==================  ===================  =================
+Weight     Outputs start       Last output ends     Output port busy
+=========  ==================  ===================  =================
+3          139, 155, 171       187                  48 cycles
+12         283 to 459          475                  192 cycles
+17         363 to 619          635                  272 cycles
+22         443 to 779          795                  352 cycles
+24         475 to 843          859                  384 cycles
+=========  ==================  ===================  =================
+
+For example, take a T-EMS row of weight 17 accepted in cycle A at a lead of 32
+cycles. Its input runs from A + 32 to A + 303 and its outputs from A + 395 to
+A + 666. An EMS row of weight 12 sends its first output 240 cycles after its
+own cycle 0, so it can be accepted from A + 395 on, and its first output beat
+then comes in A + 667, straight after the T-EMS row's last one. The input port
+sits idle from A + 304 to A + 426, which is the price of the mixed stream. A
+second T-EMS row of weight 17 could instead be accepted at A + 272 and keep
+both ports busy.
+
+Rows in flight
+^^^^^^^^^^^^^^
+
+The scheduler keeps a small queue of the kinds of the rows that hold or wait
+for the input port, in accept order. Beats of a T-EMS row leave the EMS row
+stores, the forward FIFO and the store pointer alone, and the T-EMS engine
+sees them because it sees every beat.
+
+T-EMS rows wait in a second queue of eight from their accept to their first
+output. Each entry holds the weight, the tag (taken on the row's first input
+beat) and the cycle of a free-running clock in which the row's first output
+must be loaded, which is two cycles before it reaches the port, as for EMS.
+When the head's cycle comes, the output control word is loaded with edge 0 and
+then steps through the edges on its own. The T-EMS fit also requires a free
+entry in this queue. This is only a guard, because the output port rule keeps
+far fewer rows waiting (each needs its own window of at least 48 cycles
+within the next few hundred).
+
+The select of the lane's output mux (``out_sel``) is registered beside
+``out_ctl``, so the mux sits behind the lane registers of both engines and
+adds no stage.
+
+Checks
+^^^^^^
+
+The assertions of kl_cnp_rsv and kl_cnp_sched check that the output port is
+never booked twice, that no cycle has an output of both kinds, that every
+input beat falls in the input slot of a reserved row of its kind and none is
+missing, and that neither queue overflows. The property module of the
+scheduler follows every accepted row of either kind and checks that each
+output edge starts at its tabled time by kind and in the right edge order.
+
+The bounded proof of the scheduler takes rows of both kinds, with a free
+engine fit. The induction proofs of the output port and the row stores take
+EMS rows only. Their invariants describe EMS rows, so in the simulator they
+are checked only while no T-EMS row holds a port, and the property module and
+the assertions above cover T-EMS rows there.
+
+T-EMS engine
+~~~~~~~~~~~~
+
+Every CNP lane has a T-EMS engine (kl_tems) beside its EMS processor, and one
+sequencer (kl_tems_sched) drives all 16 engines with the same command word in
+every cycle. A row goes through three register sets in turn, and each set
+takes the next row as soon as the row has moved on:
+
+1. The minima table collects the three cheapest deviations of every eta while
+   the row's 16 dc input beats arrive.
+2. The extra column scans the finished table for Q and R of every eta.
+3. The output set holds Q, R and the minima that step 4 needs while the edges
+   are selected and sent, one pair a cycle.
+
+All times below are row cycles, with cycle 0 the row's first input beat.
+
+Input and minima table
+^^^^^^^^^^^^^^^^^^^^^^
+
+Beat 0 of edge j gives z_j, which we keep for every edge, and folds it into
+beta. Every other beat is the deviation ``eta = sym XOR z_j`` at its cost,
+inserted into the table entry of eta by a read-modify-write. The entry is read
+in the cycle after the beat and written in the cycle after that. A new
+deviation goes after the entries of equal cost, because the edges of a row
+arrive in ascending order. The symbols of one edge are distinct and beat 0 is
+never a deviation, so two updates of one eta are at least two cycles apart and
+the read always sees the previous write. No bypass is needed.
+
+The table hands itself to the extra column in the cycle of the row's last
+write (cycle 16 dc + 1). The scan register is loaded from the table's next
+state, which includes that write, and the table's per-eta counts are cleared
+in the same cycle. The next row's first read comes at its cycle 2, so rows can
+follow each other every 16 dc cycles without a second table.
+
+Extra column
+^^^^^^^^^^^^
+
+The scan register is a copy of the table with 64 entries, entry 0 empty. While
+the scan visits eta1, entry x holds the minima of ``x XOR eta1``. Entry 0 is
+then the list of eta1 and entry eta the list of ``eta1 XOR eta``, so each of
+the 63 compare lanes (one per eta) reads its two lists from fixed places. We
+visit eta1 in Gray order (eta1 of step s is ``s XOR (s >> 1)``), because the
+register then moves from one step to the next by swapping its halves along a
+single bit, the lowest set bit of s. This replaces the XOR butterfly with one
+2:1 choice per bit and needs no pipeline registers.
+
+A lane prices the pair {eta1, eta2} only at the step where eta1 < eta2, so the
+lists keep their roles of a and b in the tie rule of step 3, and every pair is
+priced once. The lane prices it twice, for Q from the plain lists and for R
+from the lists without its own e1, and keeps the better of each by (cost,
+a). Q starts as the single c1 with a = 0, so a single beats a pair of equal
+cost. The scan order therefore does not change the result.
+
+Which entries a price takes (the first two of a list, or those left after
+removing e1, and whether the first entries lie on different edges) depends
+only on edges. It is worked out one step early from the register's next state.
+The broadcast list of eta1 then only feeds the eight sums of each lane, and
+the choice selects among them.
+
+=============  =========================================================
+Scan cycle     Action
+=============  =========================================================
+16 dc + 1      scan register loaded, lanes take c1, e1 and c2, Q = c1
+16 dc + 1 + s  swap along the lowest set bit of s (s = 1 to 63)
+16 dc + 2 + s  step s priced in every lane
+16 dc + 3 + s  price of step s compared with the running best
+16 dc + 67     z and beta move to the output set
+16 dc + 68     Q, R and the minima move to the output set
+=============  =========================================================
+
+Output selection
+^^^^^^^^^^^^^^^^
+
+The output set holds, for every eta, Q with its path, R with its path, c1, e1
+and c2, all as 8-bit costs with 255 for an absent value and edge 31 for an
+absent edge. Edge k is read in the 16 cycles from ``16 dc + 68 + 16 k``. Each
+cycle takes the four symbols ``4b`` to ``4b + 3`` of group b. Their deviations
+``a XOR beta XOR z_k`` share the upper four bits, so one 16:1 choice of four
+columns and a 4:1 choice per candidate find them. Each candidate is priced by
+step 4, and eta = 0 gets 0. The four are then sorted and merged into the list
+of the 16 best by kl_vnu_sort4 and kl_vnu_top16, the same modules as the VNU's
+message path. The groups come in ascending symbol order, so an equal cost
+keeps the lower symbol, as step 5 asks. The list of edge k leaves through the
+output shift register while edge k + 1 is merged, so the port gets one pair a
+cycle with no gap. A T-EMS output always has 16 real entries, and the list's
+first cost is always 0, so the shift register's subtraction leaves it as it is.
+
+Latency and pace
+^^^^^^^^^^^^^^^^
+
+The first pair of edge k leaves at ``kl_tems_out_start(dc, k) = 16 dc + 91 +
+16 k``, so tems_out_delay is 91. It is the table's two write cycles, the 66
+cycles of the scan and the copy, and 23 cycles from the first read of an edge
+to its first pair (shift, fetch, price, two sort stages, 16 merges and the
+stream register). The last pair of a row leaves at ``32 dc + 90``.
+
+=======  =================  ================
+Weight   First output beat  Last output beat
+=======  =================  ================
+3        139                186
+12       283                474
+17       363                634
+22       443                794
+24       475                858
+=======  =================  ================
+
+Each set holds a row's data over a fixed span of its cycles, and a row may
+start only once every set has passed the previous row's span.
+
+=============  ============================================  =========================
+Set            Contents                                      Row cycles
+=============  ============================================  =========================
+Input          z of every edge, beta                         0 to 16 dc - 1
+Minima table   three (cost, edge) and a count per eta        2 to 16 dc + 1
+Extra column   scan register, z and beta, lanes' Q and R     16 dc to 16 dc + 67
+Output         Q, R, c1, e1 and c2 per eta, z and beta       16 dc + 68 to 32 dc + 67
+=============  ============================================  =========================
+
+The extra column is the only set that takes longer than the row's input, so
+the row period is
+
+``period(dc) = max(16 dc, 68)``
+
+which is full pace (one row per 16 dc cycles) from weight 5 up. Rows of weight
+3 and 4 go every 68 cycles instead of 48 and 64, where EMS serves them at full
+rate anyway.
+
+=======  ======
+Weight   Period
+=======  ======
+3        68
+4        68
+5        80
+12       192
+24       384
+=======  ======
+
+The constant functions ``kl_tems_first`` and ``kl_tems_last`` in kl_tems_pkg
+give these spans, and ``kl_tems_period`` the period. Each set also checks
+with an assertion that it is not loaded while the previous row still reads it.
+
+Sequencer
+^^^^^^^^^
+
+kl_tems_sched keeps one countdown per set to the last cycle in which the
+latest accepted row uses it. It works out a cycle ahead which weights would
+find every set free from their first cycle on, and gives that as ``fits``,
+which kl_cnp_rsv ANDs with its own checks of the shared ports. ``fits`` is 0
+in the cycle after an accept, because the input then stays busy for a whole
+row. Since rows are admitted in order and every set is used in the same order,
+only the latest row can be in a new row's way.
+
+An accepted row waits for its first beat in one register and then runs through
+three counters, one for the input, one for the scan and one for the output, so
+the input of one row, the scan of the one before and the output of a third
+overlap. The counters run two cycles ahead of the lanes, one for the command
+register of the sequencer and one for the copy that each lane registers. A
+row waits in a single register, so the lead must lie between 4 and 48 cycles
+(16 times the lowest weight), which the sequencer checks at elaboration.
+
+Size and timing
+^^^^^^^^^^^^^^^
+
+Synthesized alone at the slow corner, one engine meets 450 MHz with 90 ps to
+spare. Its worst path is a lane's price, from the registered choice through
+the sums and the compare to the price register. The sequencer has 148
+registers and 1,080 ps of slack.
+
+==============  =========  ==========================================
+Unit            Registers  Main parts
+==============  =========  ==========================================
+kl_tems_min     2,820      minima table (63 x 41 bits), z, beta
+kl_tems_xcol    10,025     scan register (64 x 41 bits), 63 lanes
+kl_tems_out     4,609      output set (63 x 57 bits), sort and merge
+==============  =========  ==========================================
+
+The whole engine has about 97,500 cells and 17,500 registers. The lanes
+dominate. Besides the running Q and R of its eta, each lane holds two prices
+in flight and the choices of the next step, about 115 registers in all.
+
 Pass scheduler
 ~~~~~~~~~~~~~~
 
 kl_layer_sched walks each decoder slot's layers in order, Z/16 passes a
 layer, and keeps one countdown per slot and block row to the landing of the
-last message write in flight from that row's passes. Every half of a column is
-written only by the passes of its own block row, so the countdown of a row
-covers every half that the row writes, whatever the column's weight. A pass
-reads the other halves of edge k at ``MSG_READ_AT + 16k`` cycles after its
-issue, and it is ready when each of these reads falls after the countdowns of
-both of the edge's other block rows (``other_lo`` and ``other_hi``) have run
-out. A weight-2 edge has one other row. The readiness walk looks at one edge a
-cycle and keeps the longest wait, so a VN in three layers can make a pass wait
-for either of two earlier layers. The decision reads of a pass read the same
-words as its message reads, later. By then the next iteration's pass of a layer
-they read may have issued, but its edge on the same column waits for the
-reading pass's own writes, which land after the decision reads, so it cannot
-overwrite the words before they are read. This happens when the columns that
-layer 0 shares with the last layers sit at the end of its row, as in
-w3_mixed_rw12.
+last message write in flight from that row's passes. A pass has one edge slot
+per entry of its row, up to 24, and the edge index and row weight are 5 bits
+wide throughout kl_layer. Every half of a column is written only by the passes
+of its own block row, so the countdown of a row covers every half that the row
+writes, whatever the column's weight. A pass reads the other halves of edge k
+at ``MSG_READ_AT + 16k`` cycles after its issue, and it is ready when each of
+these reads falls after the countdowns of both of the edge's other block rows
+(``other_lo`` and ``other_hi``) have run out. A weight-2 edge has one other
+row. The readiness walk looks at one edge a cycle and keeps the longest wait,
+so a VN in three layers can make a pass wait for either of two earlier layers.
+The decision reads of a pass read the same words as its message reads, later.
+By then the next iteration's pass of a layer they read may have issued, but its
+edge on the same column waits for the reading pass's own writes, which land
+after the decision reads, so it cannot overwrite the words before they are
+read. This happens when the columns that layer 0 shares with the last layers
+sit at the end of its row, as in w3_mixed_rw12.
+
+Each decoder slot takes its code's check-node kind (``CODE_CNP.KIND``) when it
+takes the job and keeps it, with the job's offset, until the frame leaves. The
+scheduler offers every pass to the CNP with its row weight and its slot's kind
+(``rsv_dc`` and ``rsv_kind``, registered a cycle ahead of the 16-cycle
+boundary), so the reservation books the engine of that kind. The offset goes
+out with every edge slot of the pass. kl_vnu takes it on beat 0, the CNP with
+the row's first input beat, and the decision path with the decision edge, so
+two frames with different offsets or kinds interleave pass by pass. kl_vnu
+needed no change for this.
+
+Output times by kind
+^^^^^^^^^^^^^^^^^^^^
+
+The scheduler needs two times of a row, counted from its first input beat: the
+first and the last output start. EMS sends its edges in descending order and
+T-EMS in ascending order, so we take the earliest and the latest edge of the
+row from ``kl_kind_out_start`` and keep them in two tables indexed by kind and
+row weight, built at elaboration in kl_layer_pkg. The scheduler never asks
+which edge leaves first.
+
+=======  ======  ============  ===========
+Kind     Weight  First output  Last output
+=======  ======  ============  ===========
+EMS      3       64            96
+EMS      4       80            128
+EMS      12      240           416
+T-EMS    3       139           171
+T-EMS    17      363           619
+T-EMS    22      443           779
+T-EMS    24      475           843
+=======  ======  ============  ===========
+
+The T-EMS rows follow ``16 dc + tems_out_delay`` and
+``32 dc + tems_out_delay - 16``, given here with ``tems_out_delay`` at 91. EMS
+rows above weight 12 never run, and their entries are 0.
+
+Because ``tems_out_delay`` need not be a multiple of 16, the writeback of a
+T-EMS row reads and writes the message halves and LLR contexts at other phases
+of the edge slot than an EMS row. With the delay at 91 its message write falls
+on phase 1 and its decision-path reads on phases 15 and 13, where an EMS row
+uses phases 6, 4 and 2 and the front end reads on phases 5 and 3. kl_layer
+refuses at elaboration a delay that would put a writeback access on a front-end
+phase of the same single-port RAM, which a delay of 1 or 15 modulo 16 does. Two
+writeback edges are always at least 16 cycles apart, since they share the CNP
+output port, so they never meet each other.
+
+Both kinds then go through the same arithmetic. A pass issued at cycle 0 sets
+its block row's countdown to ``MSG_WRITE_AT`` plus its last output, unless the
+countdown already runs longer, and the slot's decision countdown to
+``DEC_WRITE_AT`` plus its last output. Its pass tag stays busy until one cycle
+after that. The syndrome guard compares the running syndrome pass with
+``DEC_WRITE_AT`` plus the first output. For example, a T-EMS pass of weight 17
+lands its last message write 54 + 619 = 673 cycles after its issue, and the
+next layer's edges that read the same columns wait for that. Had we kept the
+EMS rule of taking edge 0 as the last to leave, the countdown would have run
+out 256 cycles early. The scoreboard stays one countdown per decoder slot and
+block row.
+
+The countdowns are 11 bits wide. The longest is the syndrome countdown, which
+for a T-EMS row of weight 24 and a table of 72 entries at Z = 64 reaches
+79 + 843 + 288 + 10 = 1,220 cycles. The scheduler checks at elaboration that
+its countdowns hold the longest row of either kind. In simulation it also
+checks every CNP output beat against its pass's issue cycle plus the lead plus
+``kl_kind_out_start`` of the pass's kind, and that no slot runs a row above
+its kind's weight limit.
+
+Syndrome pass and guard
+^^^^^^^^^^^^^^^^^^^^^^^
 
 When the last decision write of a slot's iteration has landed, its syndrome
 pass reads the decisions. It walks the layers as the passes do, Z/16 times over
 each layer's entries, and reads the 16 decisions of one base entry a cycle. It
 therefore takes Z/16 cycles per base entry, or one cycle for every 16 edges of
 the code. That is 30 cycles for w3_n192_r12 (15 entries at Z = 32) and 66
-cycles for w3_c1 (66 entries at Z = 16). With 1,056 edges, w3_c1 has the most
-that a legal code can have, so no syndrome pass is longer. The slot meanwhile
-starts its next iteration. A pass of the next iteration issues only when its
-first decision write will land after the syndrome pass has read every decision,
-which the scheduler works out from the pass's row weight and a fixed pipeline
-allowance of 10 cycles. The review of weight-3 codes found that with a
-scoreboard per column and half, the next iteration's first layer of w3_c1
-could issue as soon as the last layer's input had ended (rows 0 and 5 share
-only a parity column), and its first decision write would meet the 66-cycle
-syndrome pass. Our scoreboard counts per block row, and row 0 reads the parity
-column mb-1 at its last edge, so the first pass of an iteration waits for the
-last layer's final message write. Its first decision write then lands at least
-81 cycles after the iteration's last decision write for every row weight from
-3 to 12, against at most 76 cycles of syndrome pass and pipeline, so the guard
-has never been seen to delay a pass. We keep it as a guard because the margin
-rests on the order of the parity columns in row 0.
+cycles for w3_c1 (66 entries at Z = 16). A legal code has at most
+``3 nb - mb`` entries with ``mb >= nb / 6`` and ``nb Z <= 384``, so at most
+1,088 edges, which t_n384_r56_w3 reaches with 68 entries at Z = 16. No syndrome pass is longer
+than its 68 cycles, and w3_c1 is the longest for an EMS code. The slot
+meanwhile starts its next iteration. A pass of the next iteration issues only
+when its first decision write will land after the syndrome pass has read every
+decision, which the scheduler works out from the pass's kind and row weight and
+a fixed pipeline allowance of 10 cycles.
+
+The review of weight-3 codes found that with a scoreboard per column and half,
+the next iteration's first layer of w3_c1 could issue as soon as the last
+layer's input had ended (rows 0 and 5 share only a parity column), and its
+first decision write would meet the 66-cycle syndrome pass. Our scoreboard
+counts per block row, and row 0 reads the parity column mb-1 at its last edge,
+so the first pass of an iteration waits for the last layer's final message
+write. When that write is the iteration's last, the first decision write of the
+next iteration lands at least 81 cycles after the iteration's last decision
+write for EMS rows of weight 3 to 12, and at least ``tems_out_delay + 65``
+(156) cycles after it for T-EMS rows, against at most 78 cycles of syndrome
+pass and pipeline. The guard has never been seen to delay an EMS pass. We keep it
+because the margin rests on the order of the parity columns in row 0.
 
 The throughput of a code follows from its number of edges, because every edge
 takes one cycle of CNP input per iteration and frame. w3_n192_r12 has 15
@@ -687,6 +1070,16 @@ layer is a single pass, so the waits between the three layers of a VN are no
 longer hidden behind the other slot's passes. No target is set for codes of
 column weight 3, and the 3,600-cycle target stays on n192_r12, which keeps its
 2,352 cycles.
+
+A T-EMS frame costs more than its edges. The layer scoreboard holds a layer
+until the previous one's last write has landed, about ``32 dc + 140`` cycles
+after that layer's issue, and t_n384_r56_w3 (1,088 edges, a floor of 6,528
+cycles) takes 8,136 cycles per frame with two frames in flight. n192_r12
+committed as T-EMS takes 3,036 against 2,352 with EMS. An EMS frame beside a
+T-EMS frame waits for the T-EMS row's output window, as the check-node section
+shows, and a stream that alternates n192_r12 (EMS) and t_n384_r56_w3 takes
+7,217 cycles per frame. These figures come from the kl_decoder rate testbench
+(``make test-slow``), and no target is set for them.
 
 Job queue
 ---------
@@ -725,6 +1118,12 @@ entry and two jobs done in the same cycle, one record is written and the other
 waits until software moves CPL_TAIL. The writer also waits while the
 histogram unit's event queue is full, because a decode's count is handed over
 in the cycle its record is taken.
+
+A decode job takes its offset in the cycle its descriptor enters the job
+table, the cycle in which it used to take CNP_OFFSET. When the code's
+CODE_CNP.OFFSET_EN is set it takes the code's OFFSET instead. A later write to
+CNP_OFFSET therefore does not reach a job already in the table, whatever its
+code. The offset then travels with the job to its decoder slot.
 
 Histograms
 ----------

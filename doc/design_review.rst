@@ -3,7 +3,9 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part
 in it and who worked concrete cases through it. A second reading of the plan
-against the requirements added DR-14 to DR-18. Each row gives the failing
+against the requirements added DR-14 to DR-18. Later work that changed the
+architecture was reviewed the same way (C rows for codes of column weight 3,
+T rows for the trellis-EMS check node). Each row gives the failing
 case, its severity, what was changed, and the test or run that covers it. A
 row whose test has not landed says so.
 
@@ -584,3 +586,72 @@ specification afterwards found C-11.
        netlist does not change.
      - Top-level ``Weight3InvalidateDuringLoadTest`` on both simulators
        (failed before the fix), kl_ratematch unit tests
+   * - T-1
+     - Review of the trellis-EMS check node. Each output beat takes the
+       cheapest of 64 (cost, symbol) candidates and removes it, so the next
+       beat depends on the removal. Six levels of a 14-bit compare and select
+       plus the removal do not fit 2.22 ns at the slow corner, and at two
+       cycles a beat the engine falls behind its input by half.
+     - High
+     - No selection loop. The candidates of an edge come four a cycle in
+       ascending symbol order into the sort of four and the 16-entry merge
+       list of the VNU's message path, and the list of edge k streams out
+       while edge k + 1 is merged. The engine was synthesized alone.
+     - ``make synth-tems`` (worst setup slack met at 450 MHz, figure in
+       README), kl_cnp ``back_to_back`` at weight 24 with both ports at one
+       pair a cycle (``test_kl_cnp_tems.py``)
+   * - T-2
+     - Same review. T-EMS rows of weight 4 every 64 cycles with three minima
+       sets and two extra-column sets. Row r's last edge reads its minima and
+       Q set at cycles 192 to 207, while row r+2 starts its extra column in
+       the same Q set and row r+3 resets the same minima set at 192.
+     - High
+     - Each register set (input, minima table, extra column, output) is held
+       from its first write to its last read, and the engine's sequencer
+       admits a row only when every set is free by then. The row period is
+       ``max(16 dc, 68)``, full pace from weight 5. Each set asserts that it
+       is not loaded while an earlier row still reads it.
+     - kl_cnp ``back_to_back`` at weights 3, 4, 5, 6, 12 and 24 against the
+       model with the set assertions on, proof ``kl_tems_sched``
+   * - T-3
+     - Same review. With one countdown per (decoder slot, layer) and first
+       and last output times that assume EMS's descending edge order, a T-EMS
+       row (ascending order) would take its last write at the wrong edge and
+       the countdowns would run up to 256 cycles short at weight 17, so the
+       next layer reads stale messages.
+     - Medium
+     - T-EMS sends in ascending edge order. The scheduler's first and last
+       write times are tables by kind and weight built from both kinds'
+       output times, the countdowns are 11 bits, and the CNP output-time
+       assertion takes the pass's kind. The scoreboard stays per layer.
+     - kl_decoder ``tems_lone_frames`` and ``tems_beside_ems`` on
+       t_n384_r56_w3 and t_n384_rw22 with the scheduler's message-hazard
+       assertions bound in (``test_kl_decoder_tems_props``), proofs
+       ``kl_layer_sched_tems`` and ``kl_layer_sched_tems_reach``
+   * - T-4
+     - Same review. Slot 0 decodes n192_r12 with EMS and slot 1
+       t_n384_r56_w3 with T-EMS. After a T-EMS row an EMS row can issue only
+       once its output window clears the T-EMS row's, so the EMS frame slows
+       to about 12,100 cycles.
+     - Medium
+     - None to the structure. Rows never collide on the shared output port,
+       which is booked in admission order for both kinds, and interleaving
+       still ends a pair sooner than decoding the two frames one after the
+       other, so the decoder does not separate kinds.
+     - Top-level ``TemsInterleaveTest`` against the model, the alternating
+       stream of ``TemsThroughputTest`` and of the kl_decoder rate
+       testbench (``make test-slow``, figures in README), kl_cnp
+       ``mixed_kinds``
+   * - T-5
+     - Same review. dc = 3 in the first iteration with edge 0 a punctured
+       VN's flat message. Q(2) is the single 0 on edge 0, so edge 0 got only
+       the second single (4) where the exact cost is 3 (a pair of edges 1
+       and 2). A punctured VN received single deviations only.
+     - Medium
+     - Three minima per deviation and, for each eta, R, the cheapest pair
+       that avoids e1. An edge on Q's path gets the cheaper of its best
+       single from another edge and R, which is exact for e1 and so for the
+       punctured VN. The case is the worked example of the design document.
+     - kl_cnp ``flat_worked_example`` and ``one_flat_input``, model
+       ``test_tems.py`` against a brute-force reference, accuracy of the
+       punctured T-EMS code t_n384_r56_ps (``make accuracy``)

@@ -65,10 +65,13 @@ module kl_tems_min
     end
   end
 
+  // Held while the engine is idle, so EMS traffic on the shared input does not toggle it
   always_ff @(posedge clk) begin
-    read_eta_q <= in_pair.sym ^ z_edge_q;
-    read_new_q.cost <= in_pair.cost;
-    read_new_q.edge_idx <= cmd.in_edge;
+    if (cmd.in_valid) begin
+      read_eta_q <= in_pair.sym ^ z_edge_q;
+      read_new_q.cost <= in_pair.cost;
+      read_new_q.edge_idx <= cmd.in_edge;
+    end
   end
 
   // read
@@ -93,9 +96,11 @@ module kl_tems_min
   end
 
   always_ff @(posedge clk) begin
-    write_eta_q <= read_eta_q;
-    write_new_q <= read_new_q;
-    write_old_q <= read_minima;
+    if (read_valid_q) begin
+      write_eta_q <= read_eta_q;
+      write_new_q <= read_new_q;
+      write_old_q <= read_minima;
+    end
   end
 
   // Insert after every entry of equal cost, since the edges of a row arrive in ascending order
@@ -166,7 +171,7 @@ module kl_tems_min
 
   always_ff @(posedge clk) begin
     if (cmd.in_valid && cmd.in_beat == '0) check_z_q <= in_pair.sym;
-    check_eta_q <= {check_eta_q[0], in_pair.sym ^ check_z_q};
+    if (cmd.in_valid || check_valid_q[0]) check_eta_q <= {check_eta_q[0], in_pair.sym ^ check_z_q};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
