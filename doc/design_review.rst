@@ -224,7 +224,7 @@ new fetch (still one every 279 cycles on n384_r13).
        aborted frame does not end the next one. The interface specification
        should say that the ABORTED record does not wait for the killed passes.
      - kl_decoder ``test_kl_decoder_abort_first_syndrome`` and
-       ``test_kl_decoder_abort_later_syndrome`` (every victim ABORTED or equal
+       ``test_kl_decoder_abort_later_syndrome`` (``make test-slow``) (every victim ABORTED or equal
        to the model, every next frame equal to the model), and
        ``test_kl_decoder_abort`` (``abort_on_pass_issue``)
    * - DR-21

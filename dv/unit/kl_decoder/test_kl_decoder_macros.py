@@ -15,6 +15,9 @@ BUILD = Path(os.environ.get("KL_BUILD_DIR", REPO / "build" / "dv")) / "kl_decode
 TESTCASES = ["noise_sweep", "iteration_limit", "noise_free", "abort_mid_decode"]
 
 
+# In make test-slow since the T-EMS engines doubled its time. The top-level runs with
+# KL_ASAP7_MACROS in make test keep the macro models under CI.
+@pytest.mark.slow
 @pytest.mark.unit
 def test_kl_decoder_macros():
     kl_sim.run_cocotb(

@@ -183,6 +183,9 @@ def test_kl_decoder_abort_first_syndrome():
     run("abort_first_syndrome", "abort_first_syndrome")
 
 
+# The first-syndrome case stays in make test; this one runs twice as long with the
+# T-EMS engines in the model, so it went to make test-slow to keep CI's CPU time down.
+@pytest.mark.slow
 @pytest.mark.unit
 def test_kl_decoder_abort_later_syndrome():
     run("abort_later_syndrome", "abort_later_syndrome")
