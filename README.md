@@ -133,26 +133,26 @@ from the start of `make test`.
 | `make accuracy` | the accuracy and HARQ studies on the model |
 
 The CPU time of each target under `make ci` (`CI_SPLIT=1`), user and system
-time, was measured in one `.ci/run` on a clean clone, on this 8-core machine
-with `nproc` parallel jobs and nothing else running. The test rows are the sums
-over their tests (`KL_TEST_CPU_FILE`), the formal row the sum of the proofs'
-run times, each proof running one engine on one core.
+time, was measured in one `.ci/run` on a clean clone with an empty HOME, on
+this 8-core machine with `nproc` parallel jobs and nothing else running. The
+test rows are the sums over their tests (`KL_TEST_CPU_FILE`), the formal row
+the sum of the proofs' process times.
 
 | Make target | CPU time | What it ran |
 |---|---|---|
-| `make lint` and `make elab` | about 1 min, not measured alone | four lint runs and one elaboration |
-| `make test` | 47.7 min, 27.2 of it top-level tests | 328 tests on the simulator |
-| `make coverage` | 23.4 min, with the Verilator builds of the top (about 9 min) and of four units | 16 tests on Verilator, and the report |
-| `make formal` | 34.9 min | 26 proofs |
-| `make mutants` | 6.5 min, 2.3 of it on the clean RTL (the runner's own count) | 36 rows |
-| `.ci/run` package install | 0.2 min | pip, with an empty cache |
-| `.ci/run` in all | 113.0 min | the rows above |
+| `make lint`, `make elab` and the package install | about 6 min, not measured alone | four lint runs, one elaboration, pip with an empty cache |
+| `make test` | 89.9 min: 43.8 top-level tests, 50.5 unit testbenches, 1.1 model tests | 412 tests on the simulator |
+| `make coverage` | 79.5 min, with the Verilator builds of the top (about 20 min) and of four units | 20 tests on Verilator, and the report |
+| `make formal` | 49.6 min | 32 proofs |
+| `make mutants` | 40.8 min, 2.9 of it on the clean RTL; most of the rest proved the seven equivalent rows again, because their files had changed | 36 rows |
+| `.ci/run` in all | 265.5 min, 57 min 26 s of wall time | the rows above |
 
-After that run the two top-level register tests moved to `make coverage`,
-which brings the branch coverage back to the full suite's 96.2 %. On a build
-folder with the models already built, `make coverage CI_SPLIT=1` then ran 18
-tests, and the two took 118 CPU seconds on Verilator against 53 on the
-simulator, so `.ci/run` now takes about 114 CPU minutes.
+That run was made before two decoder testbench runs (the macro-model run and
+the later-syndrome abort case, 11.5 CPU minutes) moved to `make test-slow`,
+and before the digests of the seven equivalence proofs were recorded, so
+`make mutants` proves them again only when their files change. By those two
+figures `.ci/run` now takes about 220 CPU minutes, which is far over the aim
+of about 100 (Known issues).
 
 The tools that run each step and their versions are listed in
 `tools/README.rst`.
@@ -183,17 +183,17 @@ figures.
 | T-EMS model against the float FFT-domain sum-product, FER 1e-2, 2,000 frames a point, 30 iterations, at the best offset of a 250-frame scan of offsets 1 to 4 | none given | t_n384_r56_w3 0.177 dB (3.604 against 3.427 dB, offset 1); the punctured and shortened t_n384_r56_ps 0.877 dB (3.778 against 2.901 dB, offset 1) | `make accuracy ACCURACY_ARGS="--parts tems --tems-codes t_n384_r56_w3,t_n384_r56_ps --tems-frames 2000 --tems-offsets 1 --tems-ebn0 t_n384_r56_w3=3.5,3.75 --tems-reference-ebn0 t_n384_r56_w3=3.25,3.5,3.75 --tems-ebn0 t_n384_r56_ps=3.75,4.0 --tems-reference-ebn0 t_n384_r56_ps=2.75,3.0,3.25"` |
 | T-EMS against EMS on n192_r12, the same conditions | none given | T-EMS at offset 2 crosses at 1.968 dB, EMS at offset 3 at 1.926 dB, 0.042 dB apart | `make accuracy ACCURACY_ARGS="--parts tems --tems-codes t_n192_r12 --tems-frames 2000 --tems-offsets 2 --tems-reference-offsets 3 --tems-ebn0 t_n192_r12=1.75,2.0 --tems-reference-ebn0 t_n192_r12=1.75,2.0,2.25"` |
 | HARQ, n192_r12, 300 model frames at 1.5 dB per version | combined at least as good as either version | 300 combined, 209 and 215 alone, from a run before the weight-3 change (release-1.0 decisions unchanged, as above) | `make accuracy` |
-| Line and branch coverage of `rtl/`, the tests that `make ci` runs on Verilator, merged | 90 % each | 96.4 % of lines, 96.2 % of branches, no exclusions (under `make ci`, where the unit testbenches and most top-level tests run on the simulator only; the same figures as with every top-level test on Verilator) | `make coverage` in `make ci` |
-| Top-level cover points of `doc/test_plan.rst` | every point hit | 63 of 63 (38 of release 1.0, 21 of the histograms, 4 of weight-3 codes) | `make coverage` in `make ci` |
-| Proofs (formal/README.rst) | every job decided | 26 of 26 pass: 10 unbounded, 16 bounded at 8 to 808 cycles (three of them reach or cover checks), the pass scheduler's at 100, 204 and 232 cycles | `make formal` |
-| Mutants, 36 deliberate one-line test bugs | every row killed or proved equivalent, at most two waived | 28 killed, 7 proved equivalent with eqy from reset, 1 waived (M37, the syndrome guard, see Known issues) | `make mutants` (proofs by `python3 dv/mutants/equiv.py MNN`) |
+| Line and branch coverage of `rtl/`, the tests that `make ci` runs on Verilator, merged | 90 % each | 95.8 % of lines (4,777 of 4,987), 95.5 % of branches (5,033 of 5,269), no exclusions, with the T-EMS files in (under `make ci`, where the unit testbenches and most top-level tests run on the simulator only) | `make coverage` in `make ci` |
+| Top-level cover points of `doc/test_plan.rst` | every point hit | 70 of 70 (38 of release 1.0, 21 of the histograms, 4 of weight-3 codes, 7 of T-EMS) | `make coverage` in `make ci` |
+| Proofs (formal/README.rst) | every job decided | 32 of 32 pass, among them the T-EMS minima table, the engine's sequencer, the shared ports of the reservation and the T-EMS output times (unbounded, at the sizes formal/README.rst gives), and the pass scheduler with T-EMS rows at 270 cycles | `make formal` |
+| Mutants, 36 deliberate one-line test bugs | every row killed or proved equivalent, at most two waived | 28 killed, 7 proved equivalent with eqy from reset (proved again on this RTL), 1 waived (M37, the syndrome guard, see Known issues); no rows drawn yet from the T-EMS files | `make mutants` (proofs by `python3 dv/mutants/equiv.py MNN`) |
 | Whole top, worst setup slack at the slow corner, ideal clock | 0 ps or more | Not run on this RTL. On the weight-3 release: +97.0 ps in kl_jobq (1,234,652 cells, 278,915 registers, 630 macros, 253,981 um²), no endpoint below zero; against release 1.0 with the histograms, 10.8 % more cells, 9.3 % more registers, 147 more macros (the message half C and the code table's entries 48 to 71) and 12.9 % more area; the changed units' least margins are kl_layer_back +175.8 ps and kl_enc +161.7 ps | `make synth` (run by `make gate-sim`), on the RTL before the last change of kl_ratematch_softbuf, which is in an assertion that synthesis does not read |
 | T-EMS units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | kl_tems (one lane's engine) +113.0 ps (97,357 cells, 17,488 registers, 13,436 um², and synthesis's estimate of its layout meets the clock with 2 ps to spare); kl_tems_sched +1,081.9 ps (654 cells, 148 registers); of the units changed for T-EMS: kl_cnp_sched +441 ps (3,225 cells), kl_layer_sched +176.1, kl_layer_back +353.3, kl_layer_front +387.1, kl_layer_jobs +310.0, kl_regs +403.5, kl_jobq +283.9 ps, each on its own last RTL | `make synth-tems`, `make synth-<unit>` |
 | Units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | On the weight-3 release, every unit met. Of the units changed for weight-3 codes: kl_layer_sched +210, kl_layer_back +330, kl_layer_front +419, kl_regs +514, kl_vnu_msg +939.1, kl_vnu_dec +1,029.0 and kl_enc +226.6 ps; the unchanged units as in release 1.0 (kl_dma +36.0 ps the least) | `make synth-<unit>` (run by `make pnr`) |
 | Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | On the weight-3 release (the T-EMS engine and the units changed for it are not laid out): 21 units, all laid out on the package of this RTL: the 12 whose RTL or file list changed for weight-3 codes (kl_regs, kl_enc, kl_ratematch, kl_vnu_msg, kl_vnu_dec and the seven kl_layer units), the other 9 again with the same figures as in release 1.0, and kl_ratematch once more after an assertion-only change, with the same figures; every net routed, no DRC violation, delays on every port and no negative slack in all; the least margins +220.3 ps setup at WC (kl_layer_jobs) and +4.2 ps hold at BC (kl_dma), of the new layouts +7.3 ps hold at BC (kl_vnu_msg); kl_layer_mem 363,553 routed cells, +296.7 and +11.3 ps. kl_layer_front, kl_layer_back and kl_layer_mem needed a lower utilization (and kl_layer_mem a wider macro halo) to place their pins and route, each with its reason in syn/config.mk | `make pnr PNR_UNIT=<unit>`, `make pnr-report` (exit 0 over each set of units in the build folder where it was laid out; not run over all 21 in one folder) |
 | Routed netlists against their RTL | equivalent | On the weight-3 release, all 21 equivalent | `make pnr-equiv PNR_UNIT=<unit>`, `make pnr-report` |
 | Synthesized top in the simulator: one n192_r12 decode and one w3_n192_r12 decode, and reset from X | decodes equal to the model, every control output known after reset | Not run on this RTL. On the weight-3 release, both passed on the netlist of that synthesis (the two decodes in 59 minutes on a loaded machine, 11 control outputs known for 48 cycles after reset) | `make gate-sim`, `make gate-reset` |
-| `.ci/run` on a clean clone with an empty HOME | about an hour on 2 cores, under about 100 CPU minutes | exit 0 in 1,547 s on this 8-core machine with nothing else running, 113.0 CPU minutes (user and system of every child); about 114 after the two register tests moved to Verilator (above). Over the aim, see Known issues. Not run on 2 cores | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME | about an hour on 2 cores, under about 100 CPU minutes | exit 0 in 3,446 s on this 8-core machine with nothing else running, 265.5 CPU minutes (user and system of every child); about 220 after the changes above. Over the aim, see Known issues. Not run on 2 cores | `.ci/run` |
 
 ## Known issues
 
@@ -319,15 +319,19 @@ figures.
   (w3_c1 7,792 cycles per frame against 6,336 in the decoder testbench),
   because the waits between a VN's three layers are not hidden behind the
   other decoder slot. No target is set for them.
-- The CPU time of `.ci/run` is over the aim of about 100 minutes: 113.0 CPU
-  minutes measured, about 114 with the last change of the split, after two
-  attempts to cut it. The first moved the three longest decoder testbench runs
-  to `make test-slow`. The second runs most top-level tests on the simulator,
-  which needs less CPU time for them than Verilator, and keeps on Verilator the
-  twelve that give the same line and branch coverage. The rest is `make test`
-  (47.7 minutes), the proofs (34.9) and the Verilator runs with their builds
-  (about 25). No test or proof was dropped or shortened. The wall time is
-  within the hour: 1,547 s on 8 cores here.
+- The CPU time of `.ci/run` is far over the aim of about 100 minutes:
+  265.5 CPU minutes measured on this RTL (57 minutes of wall time on 8
+  cores), about 220 by estimate after the two changes under Building and
+  testing, against 113.0 for the weight-3 release. The 16 T-EMS engines halve
+  the simulator's speed on the whole top, so every top-level and decoder run
+  costs about twice its former time, and the Verilator build of the top grew
+  from about 9 to about 20 CPU minutes. On a 2-core machine `.ci/run` would
+  take close to two hours, at the limit of CI's 120 minutes. The aim was
+  already missed for the weight-3 release after two attempts, and no test or
+  proof was dropped for it this time. Ways to bring it down, none tried yet:
+  a cheaper extra column (see the register count above), fewer top-level
+  tests in `make ci` chosen to keep every cover point, or a Verilator build
+  of the top that is compiled once for all its tests with fewer optimizations.
 - The new layouts have thin hold margins at BC in kl_vnu_msg (+7.3 ps),
   kl_vnu_dec (+7.9 ps), kl_enc (+10.5 ps), kl_layer_back (+10.8 ps) and
   kl_layer_mem (+11.3 ps, +27.9 ps in release 1.0), and synthesis's estimate
