@@ -9,6 +9,7 @@ rtl/kl_vnu_sort4.sv
 rtl/kl_vnu_top16.sv
 rtl/kl_tems_min.sv
 rtl/kl_tems_lane.sv
+rtl/kl_tems_eta.sv
 rtl/kl_tems_xcol.sv
 rtl/kl_tems_out.sv
 rtl/kl_tems.sv

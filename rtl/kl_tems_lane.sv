@@ -1,48 +1,35 @@
-// One eta of the extra column. At each scan step the lane gets the minima of eta1 and of
-// eta1 XOR eta and, when eta1 is the lower of the two, prices the pair once for Q and once
-// without its own e1 for R. Which entries a price takes is worked out a step early from the
-// scan register's next state, so the broadcast list only feeds the sums.
+// Pricing lane of the extra column, shared by two etas with the same top bit. At each scan step
+// it gets the list of eta1 and that of eta1 XOR eta for the eta it serves, the low eta while
+// eta1 has the top bit clear and the high eta while it is set, and prices the pair once for Q
+// and once without the served eta's e1 for R. Which entries a price takes is worked out a step
+// early from the scan register's next state, so the broadcast list only feeds the sums.
 module kl_tems_lane
   import kl_pkg::*;
   import kl_tems_pkg::*;
 (
     input  logic            clk,
     input  kl_sym_t         top_bit,
-    input  logic            load,
-    input  kl_tems_minima_t own,
     input  logic            price,
-    input  kl_sym_t         eta1,
-    input  kl_sym_t         price_low,
+    input  kl_sym_t         next_eta1,
+    input  kl_tems_edge_t   low_e1,
+    input  kl_tems_edge_t   high_e1,
     input  kl_tems_minima_t list1,
-    input  kl_tems_minima_t list2,
+    input  kl_tems_minima_t low_list,
+    input  kl_tems_minima_t high_list,
     input  kl_tems_minima_t next_list1,
-    input  kl_tems_minima_t next_list2,
-    output kl_tems_column_t column
+    input  kl_tems_minima_t next_low_list,
+    input  kl_tems_minima_t next_high_list,
+    output kl_tems_price_t  q_price,
+    output kl_tems_price_t  r_price
 );
 
-  // Keep the lane a class of its own in Verilator. Flattened, the 1008 lanes of a CNP
+  // Keep the lane a class of its own in Verilator. Flattened, the lanes of a CNP
   // made its C++ model too large to build for coverage.
   /* verilator no_inline_module */
-
-  localparam int unsigned KeyBits = COST_BITS + 1;
 
   // A two-bit position can address a fourth entry, which no pick reaches. The tables below
   // get four entries, the last absent, so no read passes the end of an array.
   localparam int unsigned Slots = 4;
-
-  // An absent price is all ones, above every cost
-  typedef logic [KeyBits-1:0] key_t;
-
-  typedef struct packed {
-    key_t                key;
-    kl_tems_edge_t [1:0] path;
-  } price_t;
-
-  typedef struct packed {
-    key_t                key;
-    kl_sym_t             low;
-    kl_tems_edge_t [1:0] path;
-  } best_t;
 
   // Positions of the first two entries of a list that are not on the dropped edge
   typedef struct packed {
@@ -50,35 +37,33 @@ module kl_tems_lane
     logic [1:0] second;
   } pick_t;
 
-  // Entries that a price takes, split when the first entries of a and b are on different edges
+  // Entries that a price takes, split when the first entries of the two lists are on different edges
   typedef struct packed {
     logic  split;
     pick_t pick1;
     pick_t pick2;
   } choice_t;
 
-  localparam price_t Absent = '{key: '1, path: '{NO_EDGE, NO_EDGE}};
-  localparam best_t NoBest = '{key: '1, low: '1, path: '{NO_EDGE, NO_EDGE}};
+  localparam kl_tems_price_t Absent = '{key: '1, path: '{NO_EDGE, NO_EDGE}};
   localparam pick_t Head = '{first: 2'd0, second: 2'd1};
 
-  key_t own_c1_q;
-  kl_tems_edge_t own_e1_q;
-  key_t own_c2_q;
-  price_t q_price_q;
-  price_t r_price_q;
-  best_t q_best_q;
-  best_t r_best_q;
-  logic enable;
-  key_t sum[Slots][Slots];
+  logic next_high;
+  kl_tems_minima_t next_list2;
+  kl_tems_edge_t next_e1;
+  logic high_q;
+  kl_tems_minima_t list2;
+  kl_tems_key_t sum[Slots][Slots];
   kl_tems_edge_t edge1[Slots];
   kl_tems_edge_t edge2[Slots];
   choice_t q_choice_q;
   choice_t r_choice_q;
+  kl_tems_price_t q_price_q;
+  kl_tems_price_t r_price_q;
 
-  function automatic key_t add_costs(kl_cost_t first, kl_cost_t second);
+  function automatic kl_tems_key_t add_costs(kl_cost_t first, kl_cost_t second);
     logic [COST_BITS:0] total;
     total = {1'b0, first} + {1'b0, second};
-    return total[COST_BITS] ? key_t'(COST_MAX) : key_t'(total);
+    return total[COST_BITS] ? kl_tems_key_t'(COST_MAX) : kl_tems_key_t'(total);
   endfunction
 
   function automatic pick_t without(kl_tems_minima_t minima, kl_tems_edge_t drop);
@@ -102,15 +87,16 @@ module kl_tems_lane
     return choice;
   endfunction
 
-  // Price of {a, b} from the entries that the choice takes from the lists of a and b.
-  // The sums of every two entries are formed beforehand, so the choice only selects them.
-  // An absent price keeps its path, which no output then uses.
-  function automatic price_t price_pair(choice_t choice);
-    price_t result;
-    key_t cross1;
-    key_t cross2;
-    kl_tems_edge_t first1;
-    kl_tems_edge_t first2;
+  // Price of the pair from the entries that the choice takes from the two lists. The sums of
+  // every two entries are formed beforehand, so the choice only selects them. List 1 is the
+  // list of a for the low eta and that of b for the high eta, so an equal cross sum goes to
+  // cross1 only for the low eta. An absent price keeps its path, which no output then uses.
+  function automatic kl_tems_price_t price_pair(choice_t choice);
+    kl_tems_price_t result;
+    kl_tems_key_t   cross1;
+    kl_tems_key_t   cross2;
+    kl_tems_edge_t  first1;
+    kl_tems_edge_t  first2;
     cross1 = sum[choice.pick1.first][choice.pick2.second];
     cross2 = sum[choice.pick1.second][choice.pick2.first];
     first1 = edge1[choice.pick1.first];
@@ -118,7 +104,7 @@ module kl_tems_lane
     if (choice.split) begin
       result.key  = sum[choice.pick1.first][choice.pick2.first];
       result.path = '{first1, first2};
-    end else if (cross1 <= cross2) begin
+    end else if ({cross1, high_q} <= {cross2, 1'b0}) begin
       result.key  = cross1;
       result.path = '{first1, edge2[choice.pick2.second]};
     end else begin
@@ -128,7 +114,29 @@ module kl_tems_lane
     return result;
   endfunction
 
+  // served eta of the next step
+  assign next_high = (next_eta1 & top_bit) != '0;
+  assign next_list2 = next_high ? next_high_list : next_low_list;
+  assign next_e1 = next_high ? high_e1 : low_e1;
+
+  // choices of the next step
+  always_ff @(posedge clk) begin
+    high_q <= next_high;
+    q_choice_q <= choose(next_list1.entry, next_list2.entry, Head, Head);
+    r_choice_q <= choose(
+        next_list1.entry,
+        next_list2.entry,
+        without(
+            next_list1, next_e1
+        ),
+        without(
+            next_list2, next_e1)
+    );
+  end
+
   // Sums of every two entries, absent when either is. The third entries together are never priced.
+  assign list2 = high_q ? high_list : low_list;
+
   always_comb begin
     for (int first = 0; first < Slots; first++) begin
       for (int second = 0; second < Slots; second++) begin
@@ -156,58 +164,13 @@ module kl_tems_lane
     end
   end
 
-  // choices of the next step
-  always_ff @(posedge clk) begin
-    q_choice_q <= choose(next_list1.entry, next_list2.entry, Head, Head);
-    r_choice_q <= choose(
-        next_list1.entry,
-        next_list2.entry,
-        without(
-            next_list1, own_e1_q
-        ),
-        without(
-            next_list2, own_e1_q)
-    );
-  end
-
   // pricing
-  assign enable = price && (eta1 & top_bit) == '0;
-
   always_ff @(posedge clk) begin
-    q_price_q <= enable ? price_pair(q_choice_q) : Absent;
-    r_price_q <= enable ? price_pair(r_choice_q) : Absent;
+    q_price_q <= price ? price_pair(q_choice_q) : Absent;
+    r_price_q <= price ? price_pair(r_choice_q) : Absent;
   end
 
-  // Running best, ordered by cost and then by a, which is the previous step's eta1 and kept
-  // once for all lanes. Q starts as the single c1 with a = 0, which beats a pair of equal cost.
-  always_ff @(posedge clk) begin
-    if (load) begin
-      own_c1_q <= own.count >= 2'd1 ? key_t'(own.entry[0].cost) : '1;
-      own_e1_q <= own.count >= 2'd1 ? own.entry[0].edge_idx : NO_EDGE;
-      own_c2_q <= own.count >= 2'd2 ? key_t'(own.entry[1].cost) : '1;
-      q_best_q.key <= own.count >= 2'd1 ? key_t'(own.entry[0].cost) : '1;
-      q_best_q.low <= '0;
-      q_best_q.path <= '{own.count >= 2'd1 ? own.entry[0].edge_idx : NO_EDGE, NO_EDGE};
-      r_best_q <= NoBest;
-    end else begin
-      if ({q_price_q.key, price_low} < {q_best_q.key, q_best_q.low}) begin
-        q_best_q <= '{key: q_price_q.key, low: price_low, path: q_price_q.path};
-      end
-      if ({r_price_q.key, price_low} < {r_best_q.key, r_best_q.low}) begin
-        r_best_q <= '{key: r_price_q.key, low: price_low, path: r_price_q.path};
-      end
-    end
-  end
-
-  // absent values leave as 255
-  always_comb begin
-    column.q_cost = kl_cost_t'(q_best_q.key == '1 ? key_t'(COST_MAX) : q_best_q.key);
-    column.q_path = q_best_q.path;
-    column.c1 = kl_cost_t'(own_c1_q == '1 ? key_t'(COST_MAX) : own_c1_q);
-    column.e1 = own_e1_q;
-    column.c2 = kl_cost_t'(own_c2_q == '1 ? key_t'(COST_MAX) : own_c2_q);
-    column.r_cost = kl_cost_t'(r_best_q.key == '1 ? key_t'(COST_MAX) : r_best_q.key);
-    column.r_path = r_best_q.path;
-  end
+  assign q_price = q_price_q;
+  assign r_price = r_price_q;
 
 endmodule

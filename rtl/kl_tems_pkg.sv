@@ -40,6 +40,15 @@ package kl_tems_pkg;
 
   typedef kl_tems_minima_t [GF_SIZE-1:0] kl_tems_table_t;
 
+  // A cost with one more bit, all ones for an absent value, so that absent compares above every cost
+  typedef logic [COST_BITS:0] kl_tems_key_t;
+
+  // Price of a pair in the extra column, path in the order of a and b
+  typedef struct packed {
+    kl_tems_key_t        key;
+    kl_tems_edge_t [1:0] path;
+  } kl_tems_price_t;
+
   // What the output of one eta needs, with absent costs at 255 and absent edges at NO_EDGE
   typedef struct packed {
     kl_cost_t            q_cost;

@@ -22,6 +22,7 @@ rtl/kl_perm.sv
 rtl/kl_ecn.sv
 rtl/kl_tems_min.sv
 rtl/kl_tems_lane.sv
+rtl/kl_tems_eta.sv
 rtl/kl_tems_xcol.sv
 rtl/kl_tems_out.sv
 rtl/kl_tems.sv
