@@ -9,6 +9,7 @@ module kl_tems_lane
 (
     input  logic            clk,
     input  kl_sym_t         top_bit,
+    input  logic            enable,
     input  logic            price,
     input  kl_sym_t         next_eta1,
     input  kl_tems_edge_t   low_e1,
@@ -121,17 +122,19 @@ module kl_tems_lane
 
   // choices of the next step
   always_ff @(posedge clk) begin
-    high_q <= next_high;
-    q_choice_q <= choose(next_list1.entry, next_list2.entry, Head, Head);
-    r_choice_q <= choose(
-        next_list1.entry,
-        next_list2.entry,
-        without(
-            next_list1, next_e1
-        ),
-        without(
-            next_list2, next_e1)
-    );
+    if (enable) begin
+      high_q <= next_high;
+      q_choice_q <= choose(next_list1.entry, next_list2.entry, Head, Head);
+      r_choice_q <= choose(
+          next_list1.entry,
+          next_list2.entry,
+          without(
+              next_list1, next_e1
+          ),
+          without(
+              next_list2, next_e1)
+      );
+    end
   end
 
   // Sums of every two entries, absent when either is. The third entries together are never priced.
@@ -166,8 +169,10 @@ module kl_tems_lane
 
   // pricing
   always_ff @(posedge clk) begin
-    q_price_q <= price ? price_pair(q_choice_q) : Absent;
-    r_price_q <= price ? price_pair(r_choice_q) : Absent;
+    if (enable) begin
+      q_price_q <= price ? price_pair(q_choice_q) : Absent;
+      r_price_q <= price ? price_pair(r_choice_q) : Absent;
+    end
   end
 
   assign q_price = q_price_q;

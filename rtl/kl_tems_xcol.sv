@@ -76,9 +76,13 @@ module kl_tems_xcol
     end
   end
 
+  // The lanes and column states are held while no row is in the column. Idle engines sit in
+  // every EMS run, and the hold saves their power and the simulator's time.
   always_ff @(posedge clk) begin
-    scan_eta1_q <= next_eta1;
-    price_low_q <= cmd.scan_eta1;
+    if (busy_q) begin
+      scan_eta1_q <= next_eta1;
+      price_low_q <= cmd.scan_eta1;
+    end
   end
 
   assign columns[0] = '0;
@@ -100,6 +104,7 @@ module kl_tems_xcol
     kl_tems_lane u_lane (
         .clk           (clk),
         .top_bit       (TopBit),
+        .enable        (busy_q),
         .price         (cmd.scan_price),
         .next_eta1     (next_eta1),
         .low_e1        (columns[Low].e1),
@@ -120,7 +125,7 @@ module kl_tems_xcol
         .clk    (clk),
         .load   (cmd.scan_load),
         .own    (table_next[Low]),
-        .take   (!priced_high),
+        .take   (busy_q && !priced_high),
         .low    (price_low_q),
         .q_price(q_price[lane]),
         .r_price(r_price[lane]),
@@ -142,7 +147,7 @@ module kl_tems_xcol
           .clk    (clk),
           .load   (cmd.scan_load),
           .own    (table_next[High]),
-          .take   (priced_high && price_low_q != kl_sym_t'(High)),
+          .take   (busy_q && priced_high && price_low_q != kl_sym_t'(High)),
           .low    (price_low_q ^ kl_sym_t'(High)),
           .q_price(q_turned),
           .r_price(r_turned),
