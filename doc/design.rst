@@ -802,30 +802,54 @@ Extra column
 
 The scan register is a copy of the table with 64 entries, entry 0 empty. While
 the scan visits eta1, entry x holds the minima of ``x XOR eta1``. Entry 0 is
-then the list of eta1 and entry eta the list of ``eta1 XOR eta``, so each of
-the 63 compare lanes (one per eta) reads its two lists from fixed places. We
-visit eta1 in Gray order (eta1 of step s is ``s XOR (s >> 1)``), because the
-register then moves from one step to the next by swapping its halves along a
-single bit, the lowest set bit of s. This replaces the XOR butterfly with one
-2:1 choice per bit and needs no pipeline registers.
+then the list of eta1 and entry eta the list of ``eta1 XOR eta``, so the
+pricing of every eta reads its two lists from fixed places. We visit eta1 in
+Gray order (eta1 of step s is ``s XOR (s >> 1)``), because the register then
+moves from one step to the next by swapping its halves along a single bit, the
+lowest set bit of s. This replaces the XOR butterfly with one 2:1 choice per
+bit and needs no pipeline registers.
 
-A lane prices the pair {eta1, eta2} only at the step where eta1 < eta2, so the
-lists keep their roles of a and b in the tie rule of step 3, and every pair is
-priced once. The lane prices it twice, for Q from the plain lists and for R
-from the lists without its own e1, and keeps the better of each by (cost,
-a). Q starts as the single c1 with a = 0, so a single beats a pair of equal
-cost. The scan order therefore does not change the result.
+The two symbols of a pair of eta differ in the top bit of eta, and the lower
+one, a, has that bit clear. Pricing eta only at the steps where eta1 is a
+would leave its adders idle in half of the scan, so each pricing lane serves
+two etas with the same top bit:
+
+* While eta1 has the top bit clear, the lane prices the pair {eta1, eta1 XOR
+  eta} of its low eta. Entry 0 is the list of a and entry eta that of b.
+* While eta1 has the top bit set, it prices the pair {eta1 XOR eta', eta1} of
+  its high eta eta'. Entry eta' is then the list of a and entry 0 that of b.
+  The step with eta1 = eta' would give {0, eta'}, which is not a pair, and the
+  high eta ignores it.
+
+Lane 0 serves eta 1 alone, the only eta with top bit 1. Lane n from 1 to 31
+serves n + h and n + 2h, with h the highest power of two not above n, so 32
+lanes replace one per eta. For example, lane 2 serves etas 4 and 6. At eta1 =
+3 it prices {3, 7} for eta 4, and at eta1 = 5 it prices {3, 5} for eta 6.
+
+Every pair is priced in one step, twice, for Q from the plain lists and for R
+from the lists without the served eta's e1. The lane always adds entry 0 to
+the served entry, so for the high eta the first list is that of b. The lane
+then takes the other cross sum on equal costs and the high eta turns the path
+around, which prices the pair exactly as step 3 says.
+
+Each eta keeps c1, e1, c2 and its running Q and R in a column state of its own
+(kl_tems_eta), and takes the lane's prices only at its own steps, with a =
+eta1 for the low eta and a = ``eta1 XOR eta'`` for the high eta. It keeps the
+better of each by (cost, a). Q starts as the single c1 and R as absent, both
+with a = 0, so a single beats a pair of equal cost and an absent price never
+replaces R. The scan order therefore does not change the result.
 
 Which entries a price takes (the first two of a list, or those left after
 removing e1, and whether the first entries lie on different edges) depends
-only on edges. It is worked out one step early from the register's next state.
-The broadcast list of eta1 then only feeds the eight sums of each lane, and
-the choice selects among them.
+only on edges. It is worked out one step early from the register's next state,
+together with the eta that the lane serves next, which is given by the top bit
+of the next eta1. The broadcast list of eta1 then only feeds the eight sums of
+each lane, and the choice selects among them.
 
 =============  =========================================================
 Scan cycle     Action
 =============  =========================================================
-16 dc + 1      scan register loaded, lanes take c1, e1 and c2, Q = c1
+16 dc + 1      scan register loaded, every eta takes c1, e1 and c2, Q = c1
 16 dc + 1 + s  swap along the lowest set bit of s (s = 1 to 63)
 16 dc + 2 + s  step s priced in every lane
 16 dc + 3 + s  price of step s compared with the running best
@@ -877,7 +901,7 @@ Set            Contents                                      Row cycles
 =============  ============================================  =========================
 Input          z of every edge, beta                         0 to 16 dc - 1
 Minima table   three (cost, edge) and a count per eta        2 to 16 dc + 1
-Extra column   scan register, z and beta, lanes' Q and R     16 dc to 16 dc + 67
+Extra column   scan register, z and beta, Q and R per eta    16 dc to 16 dc + 67
 Output         Q, R, c1, e1 and c2 per eta, z and beta       16 dc + 68 to 32 dc + 67
 =============  ============================================  =========================
 
@@ -926,22 +950,32 @@ row waits in a single register, so the lead must lie between 4 and 48 cycles
 Size and timing
 ^^^^^^^^^^^^^^^
 
-Synthesized alone at the slow corner, one engine meets 450 MHz with 90 ps to
-spare. Its worst path is a lane's price, from the registered choice through
-the sums and the compare to the price register. The sequencer has 148
-registers and 1,080 ps of slack.
+Synthesized alone at the slow corner (``make synth-tems``), one engine meets
+450 MHz with 168 ps to spare. Its worst path is a lane's price, from the
+register of the served eta through the choice of its list, the sums and the
+compare to the price register. The sequencer has 148 registers and 1,080 ps of
+slack.
 
-==============  =========  ==========================================
+==============  =========  =================================================
 Unit            Registers  Main parts
-==============  =========  ==========================================
+==============  =========  =================================================
 kl_tems_min     2,820      minima table (63 x 41 bits), z, beta
-kl_tems_xcol    10,025     scan register (64 x 41 bits), 63 lanes
+kl_tems_xcol    8,674      scan register (64 x 41 bits), 63 column states,
+                           32 pricing lanes, z and beta
 kl_tems_out     4,609      output set (63 x 57 bits), sort and merge
-==============  =========  ==========================================
+kl_tems         34         command register
+==============  =========  =================================================
 
-The whole engine has about 97,500 cells and 17,500 registers. The lanes
-dominate. Besides the running Q and R of its eta, each lane holds two prices
-in flight and the choices of the next step, about 115 registers in all.
+The whole engine has 82,058 cells and 16,137 registers. In the extra column
+the column states hold the most, 4,473 registers or 71 an eta: c1, e1 and c2,
+and Q and R, each with its cost, a and path. The scan register holds 2,624
+and the pricing lanes 1,414, about 44 a lane for the two prices in flight, the
+choices of the next step and the served eta. z and beta of the row take 150.
+
+The lanes' choices and prices, the eta1 registers of the column and the
+column states' updates are held while no row is in the extra column (from the
+row's last input beat to the handover to the output), so the engines of a
+CNP that runs EMS rows only do not switch there.
 
 Pass scheduler
 ~~~~~~~~~~~~~~
