@@ -188,7 +188,7 @@ figures.
 | Proofs (formal/README.rst) | every job decided | 32 of 32 pass, among them the T-EMS minima table, the engine's sequencer, the shared ports of the reservation and the T-EMS output times (unbounded, at the sizes formal/README.rst gives), and the pass scheduler with T-EMS rows at 270 cycles | `make formal` |
 | Mutants, 36 deliberate one-line test bugs | every row killed or proved equivalent, at most two waived | 28 killed, 7 proved equivalent with eqy from reset (proved again on this RTL), 1 waived (M37, the syndrome guard, see Known issues); no rows drawn yet from the T-EMS files | `make mutants` (proofs by `python3 dv/mutants/equiv.py MNN`) |
 | Whole top, worst setup slack at the slow corner, ideal clock | 0 ps or more | Not run on this RTL. On the weight-3 release: +97.0 ps in kl_jobq (1,234,652 cells, 278,915 registers, 630 macros, 253,981 um²), no endpoint below zero; against release 1.0 with the histograms, 10.8 % more cells, 9.3 % more registers, 147 more macros (the message half C and the code table's entries 48 to 71) and 12.9 % more area; the changed units' least margins are kl_layer_back +175.8 ps and kl_enc +161.7 ps | `make synth` (run by `make gate-sim`), on the RTL before the last change of kl_ratematch_softbuf, which is in an assertion that synthesis does not read |
-| T-EMS units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | kl_tems (one lane's engine) +113.0 ps (97,357 cells, 17,488 registers, 13,436 um², and synthesis's estimate of its layout meets the clock with 2 ps to spare); kl_tems_sched +1,081.9 ps (654 cells, 148 registers); of the units changed for T-EMS: kl_cnp_sched +441 ps (3,225 cells), kl_layer_sched +176.1, kl_layer_back +353.3, kl_layer_front +387.1, kl_layer_jobs +310.0, kl_regs +403.5, kl_jobq +283.9 ps, each on its own last RTL | `make synth-tems`, `make synth-<unit>` |
+| T-EMS units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | kl_tems (one lane's engine) +168.2 ps (82,058 cells, 16,137 registers, 11,714 um², and synthesis's estimate of its layout meets the clock with 23 ps to spare); kl_tems_sched +1,081.9 ps (654 cells, 148 registers); of the units changed for T-EMS: kl_cnp_sched +441 ps (3,225 cells), kl_layer_sched +176.1, kl_layer_back +353.3, kl_layer_front +387.1, kl_layer_jobs +310.0, kl_regs +403.5, kl_jobq +283.9 ps, each on its own last RTL | `make synth-tems`, `make synth-<unit>` |
 | Units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | On the weight-3 release, every unit met. Of the units changed for weight-3 codes: kl_layer_sched +210, kl_layer_back +330, kl_layer_front +419, kl_regs +514, kl_vnu_msg +939.1, kl_vnu_dec +1,029.0 and kl_enc +226.6 ps; the unchanged units as in release 1.0 (kl_dma +36.0 ps the least) | `make synth-<unit>` (run by `make pnr`) |
 | Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | On the weight-3 release (the T-EMS engine and the units changed for it are not laid out): 21 units, all laid out on the package of this RTL: the 12 whose RTL or file list changed for weight-3 codes (kl_regs, kl_enc, kl_ratematch, kl_vnu_msg, kl_vnu_dec and the seven kl_layer units), the other 9 again with the same figures as in release 1.0, and kl_ratematch once more after an assertion-only change, with the same figures; every net routed, no DRC violation, delays on every port and no negative slack in all; the least margins +220.3 ps setup at WC (kl_layer_jobs) and +4.2 ps hold at BC (kl_dma), of the new layouts +7.3 ps hold at BC (kl_vnu_msg); kl_layer_mem 363,553 routed cells, +296.7 and +11.3 ps. kl_layer_front, kl_layer_back and kl_layer_mem needed a lower utilization (and kl_layer_mem a wider macro halo) to place their pins and route, each with its reason in syn/config.mk | `make pnr PNR_UNIT=<unit>`, `make pnr-report` (exit 0 over each set of units in the build folder where it was laid out; not run over all 21 in one folder) |
 | Routed netlists against their RTL | equivalent | On the weight-3 release, all 21 equivalent | `make pnr-equiv PNR_UNIT=<unit>`, `make pnr-report` |
@@ -204,13 +204,12 @@ figures.
   results). The engine and the units changed for it have no layout and no
   equivalence check of a routed netlist, and `make gate-sim` and
   `make gate-reset` were not run on this RTL.
-- The T-EMS engine holds about 17,500 registers and 97,000 cells a lane
-  (`make synth-tems`), about 280,000 registers over the 16 lanes, where the
-  plan estimated about 10 kbit a lane. The 63 compare lanes of the extra
-  column hold most of it, each with its running Q and R, two prices in flight
-  and the choices of the next step. A narrower extra column, with each lane
-  serving two etas over 126 scan cycles, would still keep full pace from
-  dc = 8 up and has not been tried.
+- The T-EMS engine holds about 16,100 registers and 82,000 cells a lane
+  (`make synth-tems`), about 258,000 registers over the 16 lanes, where the
+  plan estimated about 10 kbit a lane. In the extra column, the column states
+  of the 63 etas (running Q and R, c1, e1 and c2) hold 4,473 registers, the
+  scan register 2,624 and the 32 pricing lanes, each shared by two etas, 1,414.
+  The minima table holds 2,820 and the output set 4,609.
 - The 16 engines are in every simulation, so the simulator runs the whole
   top at about half its former speed (RowWeightTest simulated 6,819 cycles in
   103.5 s against 52.7 s on the weight-3 release, on an idle machine), and
