@@ -1,8 +1,8 @@
 // Extra column of the T-EMS engine. The minima table is copied into a scan register whose
 // entry x holds the minima of x XOR eta1 while the scan visits eta1, so entry 0 is the list
 // of eta1 and entry eta that of eta1 XOR eta. The scan visits eta1 in Gray order, so the
-// register moves by one swap of halves a step. Each of the 32 pricing lanes serves two etas
-// with the same top bit, one in the steps where eta1 has that bit clear and one where it is set.
+// register moves by one swap of halves a step. A pricing lane serves two etas with the same
+// top bit, one in the steps where eta1 has that bit clear and the other where it is set.
 module kl_tems_xcol
   import kl_pkg::*;
   import kl_tems_pkg::*;
