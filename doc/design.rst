@@ -952,9 +952,8 @@ Size and timing
 
 Synthesized alone at the slow corner (``make synth-tems``), one engine meets
 450 MHz with 168 ps to spare. Its worst path is a lane's price, from the
-register of the served eta through the choice of its list, the sums and the
-compare to the price register. The sequencer has 148 registers and 1,080 ps of
-slack.
+registered choice through the sums and the compare to the price register. The
+sequencer has 148 registers and 1,080 ps of slack.
 
 ==============  =========  =================================================
 Unit            Registers  Main parts
