@@ -170,6 +170,7 @@ module kl_layer_sched
   logic [DEC_SLOTS-1:0][RW_BITS-1:0] cand_dc;
   kl_cnp_kind_t [DEC_SLOTS-1:0] cand_kind;
   kl_cd_t [DEC_SLOTS-1:0] cand_last_out_q;
+  kl_cd_t [DEC_SLOTS-1:0] cand_first_write_q;
   logic [DEC_SLOTS-1:0][ENTRY_BITS-1:0] cand_base;
   logic [DEC_SLOTS-1:0] ready;
 
@@ -221,6 +222,14 @@ module kl_layer_sched
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) cand_last_out_q[slot] <= '0;
       else cand_last_out_q[slot] <= LastOut[{cand_kind[slot], cand_dc[slot]}];
+    end
+
+    // The first decision write of the candidate is registered the same way, for the
+    // syndrome terms of the walk (g_engine).
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) cand_first_write_q[slot] <= '0;
+      else
+        cand_first_write_q[slot] <= CD_BITS'(DEC_WRITE_AT) + FirstOut[{cand_kind[slot], cand_dc[slot]}];
     end
     assign cand_base[slot] = row_base_pad[slot][layer_q[slot]];
     assign ready[slot] = cand_valid[slot] && eng_state_q[slot] == ENG_DONE && eng_wait_q[slot] == '0;
@@ -456,14 +465,14 @@ module kl_layer_sched
     kl_cd_t first_wait;
     kl_cd_t first_wait_q;
     kl_cd_t first_wait_late;
+    kl_cd_t wait_held;
+    kl_cd_t wait_next;
     kl_cd_t edge_term;
     kl_cd_t lo_term;
     kl_cd_t hi_term;
     kl_cd_t edge_read;
 
-    assign syn_term = excess(
-        syn_busy_q[slot], CD_BITS'(DEC_WRITE_AT) + FirstOut[{cand_kind[slot], cand_dc[slot]}]
-    );
+    assign syn_term = excess(syn_busy_q[slot], cand_first_write_q[slot]);
     assign start_term = cand_last[slot] ? excess(syn_start_q[slot], CD_BITS'(1)) : '0;
     assign first_wait = syn_term > start_term ? syn_term : start_term;
     // A weight-3 edge waits for the later of its two other layers
@@ -476,15 +485,28 @@ module kl_layer_sched
     ) : '0;
     assign edge_term = hi_term > lo_term ? hi_term : lo_term;
 
-    // We register the wait of the syndrome terms taken on the walk's first edge and apply it
-    // on the second edge, one cycle lower, because the path from the syndrome counters
-    // through the wait compare misses the clock. The walk takes at least three cycles.
+    // The syndrome terms are taken on the walk's second edge, once the candidate's first
+    // write time is registered, and their wait is registered and applied on the third edge,
+    // one cycle lower. Both cuts are there because the path from the layer through the
+    // output table and the syndrome counters to the wait compare misses the clock. The
+    // terms count down as the counters do, so the wait comes out as if taken on the first
+    // edge. The walk takes at least three cycles, and the third edge is also the first
+    // that brings an edge term, so the wait takes the larger of the two.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) first_wait_q <= '0;
       else first_wait_q <= first_wait;
     end
 
     assign first_wait_late = count_down(first_wait_q);
+
+    always_comb begin
+      wait_held = count_down(eng_wait_q[slot]);
+      if (eng_term_valid_q[slot] && eng_term_q[slot] > wait_held) wait_held = eng_term_q[slot];
+      wait_next = wait_held;
+      if (eng_state_q[slot] == ENG_WALK && eng_k_q[slot] == RW_BITS'(2) && first_wait_late > wait_held) begin
+        wait_next = first_wait_late;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -524,16 +546,7 @@ module kl_layer_sched
         end
 
         // wait
-        if (eng_term_valid_q[slot] && eng_term_q[slot] > count_down(eng_wait_q[slot])) begin
-          eng_wait_q[slot] <= eng_term_q[slot];
-        end else if (eng_state_q[slot] == ENG_WALK && eng_k_q[slot] == RW_BITS'(1) &&
-                     first_wait_late > count_down(
-                eng_wait_q[slot]
-            )) begin
-          eng_wait_q[slot] <= first_wait_late;
-        end else begin
-          eng_wait_q[slot] <= count_down(eng_wait_q[slot]);
-        end
+        eng_wait_q[slot] <= wait_next;
       end
     end
   end
