@@ -1094,6 +1094,9 @@ write for EMS rows of weight 3 to 12, and at least ``tems_out_delay + 65``
 pass and pipeline. The guard has never been seen to delay an EMS pass. We keep it
 because the margin rests on the order of the parity columns in row 0.
 
+Throughput
+~~~~~~~~~~
+
 The throughput of a code follows from its number of edges, because every edge
 takes one cycle of CNP input per iteration and frame. w3_n192_r12 has 15
 entries at Z = 32, or 480 edges, so six iterations take at least 2,880 cycles,
@@ -1113,6 +1116,60 @@ T-EMS frame waits for the T-EMS row's output window, as the check-node section
 shows, and a stream that alternates n192_r12 (EMS) and t_n384_r56_w3 takes
 7,217 cycles per frame. These figures come from the kl_decoder rate testbench
 (``make test-slow``), and no target is set for them.
+
+With two frames in flight, how many of one slot's waits the other slot's
+passes fill depends on how far apart the two frames run. Both slots decode the
+same code with the same period, so a stream keeps the offset that its first
+frames leave, and the decoder's rate holds for that offset only. The top level
+starts a stream differently from the decoder testbench, which is why its
+figures are 32 to 104 cycles per frame higher. The table follows one frame in
+each slot in steady state at six iterations, with the top level at a 200-cycle
+read latency. The stage times were recorded from kl_layer's slot signals in
+separate runs of the kl_decoder rate testbench, ``ThroughputTest`` and
+``Weight3ThroughputTest``, whose slot periods give the cycles per frame of
+``make test-slow``.
+
+==============================  =========  =========  =========  =========
+Stage of a decoder slot         n192_r12   n192_r12   w3_c1      w3_c1
+                                testbench  top level  testbench  top level
+==============================  =========  =========  =========  =========
+Release to next job             1          2          1          2 and 31
+Entry fetch and decoding        4,694      4,757      15,562     15,769 and
+                                                                 15,740
+Output copy                     9          9          21         21
+Slot period                     4,704      4,768      15,584     15,792
+Offset of the two frame ends    128        464        176        624
+Cycles per frame                2,352      2,384      7,792      7,896
+==============================  =========  =========  =========  =========
+
+The testbench's entry port answers more slowly than kl_regs, but the entry
+fetch and the decoding add up to the same time in every frame, so the slower
+fetch costs nothing. The top level adds one cycle to each slot's period,
+because kl_jobq picks a decode only once a slot is idle and registers the
+request. The rest is the offset.
+
+The testbench writes the first two LLR contexts a few dozen cycles apart, and
+on n192_r12 the second slot starts 20 cycles after the first. The rate matcher
+loads one frame after the other, so at the top level the second slot starts
+288 cycles after the first on n192_r12 and 469 cycles on w3_c1. The first
+frames then move the offset to 464 and 624 cycles, where each slot's passes
+wait longer for their layers than at 128 and 176. The decoder testbench shows
+the same on the same RTL. With its second n192_r12 frame held back to start
+293 cycles after the first, it settles 480 cycles apart at 2,400 cycles per
+frame, and with the first frames 20 cycles apart at 2,352. Descriptor fetch,
+unload and completion records cost no time in a steady stream. A completion
+record follows the end of its frame by 46 to 51 cycles on n192_r12, which
+cancels in the per-frame figure.
+
+Three contexts serve two slots, so the load of the frame after next starts
+only when a slot frees its context at the end of a frame. A load of n192_r12
+takes 395 cycles and is done before the second slot of a pair is released. A
+load of w3_c1 takes 670 cycles, longer than the 624 cycles between the two
+frame ends, so the second slot waits 31 cycles for its next job in every
+frame. The wait does not change the period, because that slot's frame then
+decodes 29 cycles faster. A build with four contexts ran the same stream
+without the wait, at the same offset and 7,896 cycles per frame, so a fourth
+context would not bring the top level to the testbench's rate.
 
 Job queue
 ---------
