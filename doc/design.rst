@@ -1122,12 +1122,12 @@ passes fill depends on how far apart the two frames run. Both slots decode the
 same code with the same period, so a stream keeps the offset that its first
 frames leave, and the decoder's rate holds for that offset only. The top level
 starts a stream differently from the decoder testbench, which is why its
-figures are 32 to 104 cycles per frame higher. The table follows one frame in
+figures for streams of one code are 32 to 128 cycles per frame higher. The table follows one frame in
 each slot in steady state at six iterations, with the top level at a 200-cycle
 read latency. The stage times were recorded from kl_layer's slot signals in
-separate runs of the kl_decoder rate testbench, ``ThroughputTest`` and
-``Weight3ThroughputTest``, whose slot periods give the cycles per frame of
-``make test-slow``.
+separate runs of the kl_decoder rate testbench, ``ThroughputTest``,
+``Weight3ThroughputTest`` and ``TemsThroughputTest``, whose slot periods give
+the cycles per frame of ``make test-slow``.
 
 ==============================  =========  =========  =========  =========
 Stage of a decoder slot         n192_r12   n192_r12   w3_c1      w3_c1
@@ -1170,6 +1170,15 @@ frame. The wait does not change the period, because that slot's frame then
 decodes 29 cycles faster. A build with four contexts ran the same stream
 without the wait, at the same offset and 7,896 cycles per frame, so a fourth
 context would not bring the top level to the testbench's rate.
+
+t_n384_r56_w3 loads as long as w3_c1 and waits longer. At the top level its
+frame ends settle 384 cycles apart, against 272 in the decoder testbench, and
+the second slot waits 269 cycles for its next job in every frame. Its entry
+fetch and decoding then take 16,236 cycles against the first slot's 16,503, so
+both slots run with a period of 16,528 cycles (8,264 per frame), against
+16,272 in the testbench. The stream that alternates n192_r12 and
+t_n384_r56_w3 runs 49 cycles per frame faster at the top level than in the
+testbench, and its stages were not recorded.
 
 Job queue
 ---------
