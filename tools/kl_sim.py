@@ -149,6 +149,13 @@ def _build_root():
     return _repo_path(text) if text else REPO / "build"
 
 
+def _poppy_version():
+    try:
+        return subprocess.run([TEAM_SIM, "--version"], capture_output=True, text=True).stdout.strip()
+    except OSError:
+        return f"{TEAM_SIM} missing"
+
+
 def _verilator_version():
     try:
         return subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout.strip()
@@ -156,13 +163,25 @@ def _verilator_version():
         return "verilator missing"
 
 
-def _verilator_build(toplevel, files, incdirs, defines, parameters, env, log, timeout_s):
+def _build_jobs():
+    """C++ build jobs: KL_VERILATOR_JOBS, else the cores this process may run on, as nproc counts them."""
+    if os.environ.get("KL_VERILATOR_JOBS"):
+        return os.environ["KL_VERILATOR_JOBS"]
+    try:
+        return str(len(os.sched_getaffinity(0)))
+    except AttributeError:
+        return str(os.cpu_count() or 2)
+
+
+def _verilator_build(toplevel, files, incdirs, defines, parameters, env, log, timeout_s, compiled=False):
     """Build the Verilator model once per set of sources, defines and parameters, and return its binary.
 
     Every test of a testbench runs the same model with its own seed and test
     filter, so parallel pytest workers share one build. The build folder is
     keyed by the content of every source, and a lock keeps two workers from
-    building it at once.
+    building it at once. compiled=True builds the same model with Poppy's
+    compiled mode (poppy verilate), which takes Verilator's options but
+    counts no coverage.
     """
     import fcntl
 
@@ -170,10 +189,12 @@ def _verilator_build(toplevel, files, incdirs, defines, parameters, env, log, ti
 
     libs = cocotb_tools.config.libs_dir
     main_cpp = cocotb_tools.config.share_dir / "lib" / "verilator" / "verilator.cpp"
-    build = ["verilator", "-cc", "--exe", "-Mdir", "obj_dir", "--top-module", toplevel]
+    tool = [TEAM_SIM, "verilate"] if compiled else ["verilator"]
+    build = tool + ["-cc", "--exe", "-Mdir", "obj_dir", "--top-module", toplevel]
     build += ["--vpi", "--public-flat-rw", "--prefix", "Vtop", "-o", toplevel]
     build += ["--timescale", "1ns/1ps", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
-    build += ["--coverage-line", "--coverage-user"]
+    if not compiled:
+        build += ["--coverage-line", "--coverage-user"]
     build += ["--x-assign", "unique", "--x-initial", "unique"]
     build += ["-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator"]
     build += [f"-I{path}" for path in incdirs]
@@ -182,17 +203,17 @@ def _verilator_build(toplevel, files, incdirs, defines, parameters, env, log, ti
     build += [str(main_cpp)] + [str(path) for path in files]
 
     digest = hashlib.sha256()
-    digest.update(_verilator_version().encode())
+    digest.update((_poppy_version() if compiled else _verilator_version()).encode())
     digest.update("\0".join(build).encode())
     for path in files:
         digest.update(path.read_bytes())
-    cache = _build_root() / "verilator" / f"{toplevel}-{digest.hexdigest()[:16]}"
+    folder = f"{TEAM_SIM}-verilate" if compiled else "verilator"
+    cache = _build_root() / folder / f"{toplevel}-{digest.hexdigest()[:16]}"
     cache.mkdir(parents=True, exist_ok=True)
     binary = cache / "obj_dir" / toplevel
     done = cache / "done"
 
-    jobs = os.environ.get("KL_VERILATOR_JOBS") or str(os.cpu_count() or 2)
-    make = ["make", "-j", jobs, "-C", "obj_dir", "-f", "Vtop.mk"]
+    make = ["make", "-j", _build_jobs(), "-C", "obj_dir", "-f", "Vtop.mk"]
     with open(cache / "lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         if done.is_file() and binary.is_file():
@@ -283,7 +304,7 @@ def read_results(results):
 
 def run_cocotb(toplevel, sources, test_module, test_dir, build_dir, seed=1, parameters=None,
                defines=None, testcase=None, sim=None, timeout_s=600, extra_env=None,
-               random_init=True, random_module=None, specify=True):
+               random_init=True, random_module=None, specify=True, compiled=False):
     """Compile and run a cocotb testbench and raise AssertionError unless every test passed.
 
     sources: .sv paths and .f lists, absolute or relative to the repository root.
@@ -292,8 +313,14 @@ def run_cocotb(toplevel, sources, test_module, test_dir, build_dir, seed=1, para
     value drawn from seed; random_module names the module it applies to on the
     team simulator (default: toplevel). specify=False turns off the specify
     blocks of cell models, for a netlist run without delays or timing checks.
+    compiled=True runs the team simulator's compiled mode instead of poppy sim,
+    with the whole model starting random as on Verilator; it is ignored when
+    the simulator is Verilator.
     """
     name = _sim_name(sim)
+    compiled = compiled and name == TEAM_SIM
+    if compiled and (random_module not in (None, toplevel) or not specify):
+        raise AssertionError("the compiled mode starts the whole model random and keeps no specify blocks")
     build_dir = Path(build_dir).resolve() / name
     test_dir = Path(test_dir).resolve()
     if build_dir.exists():
@@ -312,16 +339,18 @@ def run_cocotb(toplevel, sources, test_module, test_dir, build_dir, seed=1, para
 
     if shutil.which(name) is None:
         raise AssertionError(f"simulator '{name}' is not on PATH")
-    if name == "verilator":
+    if name == "verilator" or compiled:
         env.setdefault("COCOTB_TRUST_INERTIAL_WRITES", "1")
         binary, failed_cmd, code = _verilator_build(
-            toplevel, files, incdirs, all_defines, parameters, env, log, max(timeout_s, VERILATOR_BUILD_S)
+            toplevel, files, incdirs, all_defines, parameters, env, log, max(timeout_s, VERILATOR_BUILD_S),
+            compiled=compiled,
         )
         if failed_cmd is not None:
             raise AssertionError(f"{failed_cmd} exited with {code} building the model (log {log})\n{_tail(log)}")
         run = [str(binary), f"+verilator+seed+{max(seed, 1)}"]
         run += ["+verilator+rand+reset+2" if random_init else "+verilator+rand+reset+0"]
-        run += [f"+verilator+coverage+file+{build_dir / 'coverage.dat'}"]
+        if not compiled:
+            run += [f"+verilator+coverage+file+{build_dir / 'coverage.dat'}"]
         failed_cmd, code = _run([run], build_dir, env, log, timeout_s, append=True)
     else:
         commands = _poppy_commands(
