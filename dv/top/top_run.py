@@ -18,6 +18,10 @@ SHARED_MODULES = ("top_tests.py", "env.py", "sequences.py", "axi_checker.py")
 # unbuffered output keeps the log of a long run readable while it runs
 UNBUFFERED = {"PYTHONUNBUFFERED": "1"}
 
+# The simulator's compiled mode runs the top in about two thirds of the interpreter's CPU
+# time. KL_TOP_COMPILED=0 goes back to the interpreter.
+COMPILED = os.environ.get("KL_TOP_COMPILED", "1") != "0"
+
 
 def run(test_module, testcase, seed=1, folder=None, timeout_s=1200, extra_env=None,
         sources=SOURCES, build=BUILD, defines=None):
@@ -29,7 +33,7 @@ def run(test_module, testcase, seed=1, folder=None, timeout_s=1200, extra_env=No
     try:
         return kl_sim.run_cocotb(
             TOPLEVEL, sources, test_module, HERE, folder, seed=seed, defines=defines,
-            testcase=testcase, timeout_s=timeout_s, extra_env=env,
+            testcase=testcase, timeout_s=timeout_s, extra_env=env, compiled=COMPILED,
         )
     finally:
         print_cover(folder)
