@@ -71,10 +71,25 @@ def pytest_pycollect_makeitem(collector, name, obj):
     return None
 
 
+def check_listed_tests(targets, items):
+    """A listed test that names nothing or is marked slow would silently run in neither target."""
+    files = {item.nodeid.split("::", 1)[0] for item in items}
+    for name in targets:
+        if "::" not in name or name.split("::", 1)[0] not in files:
+            continue
+        matches = [item for item in items if ci_target_of(item.nodeid, {name: "test"})]
+        if not matches:
+            raise pytest.UsageError(f"{CI_TARGETS.name}: {name} names no collected test")
+        for item in matches:
+            if item.get_closest_marker("slow") is not None:
+                raise pytest.UsageError(f"{CI_TARGETS.name}: {item.nodeid} is marked slow, so make ci never runs it")
+
+
 def pytest_collection_modifyitems(config, items):
     target = config.getoption("--ci-target")
     if target:
         targets = read_ci_targets()
+        check_listed_tests(targets, items)
         kept, moved = [], []
         for item in items:
             listed = ci_target_of(item.nodeid, targets)
