@@ -16,6 +16,7 @@ def test_registers():
     run("RegisterTest")
 
 
+@pytest.mark.slow
 def test_decode_sweep():
     run("DecodeSweepTest")
 
@@ -107,5 +108,6 @@ def test_abort_early_in_decoding():
     run("AbortEarlyDecodingTest")
 
 
+@pytest.mark.slow
 def test_race_corners():
     run("RaceCornerTest")

@@ -18,10 +18,12 @@ def run(testcase):
 pytestmark = pytest.mark.top
 
 
+@pytest.mark.slow
 def test_decode_sweep_macros():
     run("DecodeSweepTest")
 
 
+@pytest.mark.slow
 def test_harq_same_slot_macros():
     run("HarqTest")
 

@@ -17,10 +17,12 @@ def run(testcase, timeout_s=1200, seed=None):
 pytestmark = pytest.mark.top
 
 
+@pytest.mark.slow
 def test_abort_races_completion():
     run("AbortRaceTest")
 
 
+@pytest.mark.slow
 def test_ring_head_during_descriptor_read():
     run("RingHeadRaceTest")
 
@@ -29,10 +31,12 @@ def test_irq_clear_races_set():
     run("IrqClearRaceTest")
 
 
+@pytest.mark.slow
 def test_reset_after_quiesce_memory_running():
     run("QuiesceResetTest")
 
 
+@pytest.mark.slow
 def test_completion_ready_while_ring_full():
     run("CompletionFullTest")
 
@@ -46,10 +50,12 @@ def test_mixed_traffic_long():
     run("MixedTrafficLongTest", timeout_s=7200)
 
 
+@pytest.mark.slow
 def test_harq_code_change():
     run("HarqCodeChangeTest")
 
 
+@pytest.mark.slow
 def test_flush_then_descriptor_error():
     run("FlushThenDescErrorTest")
 

@@ -38,6 +38,7 @@ def test_tems_per_code_offset():
     run("TemsOffsetTest")
 
 
+@pytest.mark.slow
 def test_tems_reset_while_decoding():
     run("TemsResetTest")
 

@@ -16,6 +16,7 @@ def test_w3_registers():
     run("Weight3RegisterTest")
 
 
+@pytest.mark.slow
 def test_w3_decode_sweep():
     run("Weight3DecodeSweepTest")
 
@@ -32,6 +33,7 @@ def test_w3_syndrome_guard():
     run("Weight3SyndromeGuardTest")
 
 
+@pytest.mark.slow
 def test_w3_harq_abort_early_stop():
     run("Weight3HarqAbortTest")
 

@@ -31,7 +31,7 @@ SOURCES = [
 
 
 @pytest.mark.unit
-@pytest.mark.parametrize("lead", [32, 33])
+@pytest.mark.parametrize("lead", [pytest.param(32, marks=pytest.mark.slow), 33])
 def test_kl_cnp_props(lead):
     kl_sim.run_cocotb(
         toplevel="kl_cnp",

@@ -165,6 +165,7 @@ def run_with_props(name, testcase):
 
 
 @pytest.mark.unit
+@pytest.mark.slow
 def test_kl_decoder_tems():
     run("tems", module="test_kl_decoder_tems", testcase=SHORT_TESTS)
 
