@@ -304,7 +304,7 @@ def read_results(results):
 
 def run_cocotb(toplevel, sources, test_module, test_dir, build_dir, seed=1, parameters=None,
                defines=None, testcase=None, sim=None, timeout_s=600, extra_env=None,
-               random_init=True, random_module=None, specify=True, compiled=False):
+               random_init=True, random_module=None, specify=True, compiled=None):
     """Compile and run a cocotb testbench and raise AssertionError unless every test passed.
 
     sources: .sv paths and .f lists, absolute or relative to the repository root.
@@ -314,10 +314,12 @@ def run_cocotb(toplevel, sources, test_module, test_dir, build_dir, seed=1, para
     team simulator (default: toplevel). specify=False turns off the specify
     blocks of cell models, for a netlist run without delays or timing checks.
     compiled=True runs the team simulator's compiled mode instead of poppy sim,
-    with the whole model starting random as on Verilator; it is ignored when
-    the simulator is Verilator.
+    with the whole model starting random as on Verilator; None takes it from
+    KL_SIM_COMPILED=1, and it is ignored when the simulator is Verilator.
     """
     name = _sim_name(sim)
+    if compiled is None:
+        compiled = os.environ.get("KL_SIM_COMPILED") == "1"
     compiled = compiled and name == TEAM_SIM
     if compiled and (random_module not in (None, toplevel) or not specify):
         raise AssertionError("the compiled mode starts the whole model random and keeps no specify blocks")
