@@ -62,6 +62,9 @@ def pytest_configure(config):
     config.addinivalue_line(
         "markers", "verilator: a unit testbench forced onto Verilator, run by make test-slow only"
     )
+    config.addinivalue_line(
+        "markers", "compiled: a unit testbench run in the simulator's compiled mode (KL_SIM_COMPILED)"
+    )
 
 
 def pytest_pycollect_makeitem(collector, name, obj):
@@ -107,6 +110,23 @@ def pytest_collection_modifyitems(config, items):
         if not reason:
             raise pytest.UsageError(f"{item.nodeid}: known_issue needs a reason")
         item.add_marker(pytest.mark.xfail(reason=f"known issue: {reason}", strict=False))
+
+
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_call(item):
+    # the harness reads the variable, so it is set for this test alone
+    if item.get_closest_marker("compiled") is None:
+        yield
+        return
+    before = os.environ.get("KL_SIM_COMPILED")
+    os.environ["KL_SIM_COMPILED"] = "1"
+    try:
+        yield
+    finally:
+        if before is None:
+            del os.environ["KL_SIM_COMPILED"]
+        else:
+            os.environ["KL_SIM_COMPILED"] = before
 
 
 @pytest.hookimpl(hookwrapper=True)

@@ -574,6 +574,7 @@ def run(name, sim=None, testcase=None, module="test_kl_decoder", extra_env=None)
 
 
 @pytest.mark.unit
+@pytest.mark.compiled
 def test_kl_decoder():
     run("default")
 

@@ -111,6 +111,7 @@ async def abort_on_pass_issue(dut):
 
 # builds
 @pytest.mark.unit
+@pytest.mark.compiled
 def test_kl_decoder_abort():
     run("abort", module="test_kl_decoder_abort")
 

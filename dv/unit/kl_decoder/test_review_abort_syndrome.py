@@ -179,6 +179,7 @@ def run(name, testcase, sim=None):
 
 
 @pytest.mark.unit
+@pytest.mark.compiled
 def test_kl_decoder_abort_first_syndrome():
     run("abort_first_syndrome", "abort_first_syndrome")
 
