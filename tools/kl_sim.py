@@ -370,6 +370,8 @@ def run_cocotb(toplevel, sources, test_module, test_dir, build_dir, seed=1, para
         problems += _errors(log)
     if not passed and not failed:
         problems.append("no test ran")
+    if name == "verilator" and passed and not (build_dir / "coverage.dat").is_file():
+        problems.append("the Verilator run wrote no coverage.dat")
     design_errors = _assertion_errors(log)
     if design_errors:
         problems.append(f"{len(design_errors)} design error or assertion lines, first ones:")
