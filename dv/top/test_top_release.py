@@ -41,6 +41,7 @@ def test_completion_ready_while_ring_full():
     run("CompletionFullTest")
 
 
+@pytest.mark.slow
 def test_mixed_traffic():
     run("MixedTrafficTest")
 
