@@ -1,4 +1,4 @@
-# The reservation logic's proof properties as SVA, bound into the scheduler under the unit's rows
+# The reservation logic's proof properties as SVA, bound into the scheduler under the unit's rows of both kinds
 import os
 from pathlib import Path
 
@@ -18,6 +18,11 @@ from test_kl_cnp import (  # noqa: F401
     weight12_then_weight3,
     zero_costs,
 )
+from test_kl_cnp_tems import (  # noqa: F401
+    kind_switch,
+    mixed_kinds,
+    reset_in_traffic,
+)
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
@@ -27,6 +32,7 @@ SOURCES = [
     "formal/kl_cnp_sched_props.sv",
     "formal/kl_cnp_sched_lemmas.sv",
     "formal/kl_cnp_sched_store.sv",
+    "formal/kl_cnp_mix_props.sv",
 ]
 
 
