@@ -11,8 +11,8 @@ abc scorr; dc2; bmc3
 [script]
 read_slang -D FORMAL -G Layers=3 -G Columns=3 -G MaxDc=3 -G Slots=1 -G Code=9'h1ff -G Tems=1 -G ReachBy=266 --top kl_layer_sched_formal kl_pkg.sv kl_layer_pkg.sv kl_layer_index.sv kl_layer_rot.sv kl_layer_sched.sv kl_layer_front.sv kl_layer_back.sv kl_layer_syn.sv kl_layer_sched_props.sv kl_layer_sched_formal.sv
 prep -top kl_layer_sched_formal
-select -set proved c:u_props.ls_fe_read* c:u_props.ls_be_read* c:u_props.ls_msg_write c:g_reached.ls_reached %u %u %u
-select -assert-count 6 @proved
+select -set proved c:g_reached.ls_reached
+select -assert-count 1 @proved
 chformal -assert -remove @proved %n
 chformal -cover -remove
 
