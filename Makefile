@@ -98,11 +98,13 @@ formal:
 	@printf '%s\n' $(FORMAL_NAMES) | xargs -P $(FORMAL_PARALLEL) -I JOB bash -c \
 	  'if TMPDIR=/tmp sby -f -d $(BUILD)/formal/JOB formal/JOB.sby > $(BUILD)/formal/JOB.log 2>&1 \
 	      && grep -q "DONE (PASS" $(BUILD)/formal/JOB.log; \
-	   then echo PASS > $(BUILD)/formal/JOB.result; echo "formal: JOB PASS"; \
+	   then echo PASS > $(BUILD)/formal/JOB.result; \
+	     echo "formal: JOB PASS, $$(grep "Elapsed clock time" $(BUILD)/formal/JOB.log | tail -1 | sed "s/.*(//; s/).*//") s wall, $$(grep "Elapsed process time" $(BUILD)/formal/JOB.log | tail -1 | sed "s/.*(//; s/).*//") s process time"; \
 	   else echo FAIL > $(BUILD)/formal/JOB.result; echo "formal: JOB FAIL, see $(BUILD)/formal/JOB.log"; fi'
 	@passed=$$(cat $(BUILD)/formal/*.result 2>/dev/null | grep -cx PASS || true); \
 	failed=$$(( $(words $(FORMAL_NAMES)) - passed )); \
-	echo "formal: $$passed passed, $$failed failed"; \
+	process=$$(cat $(BUILD)/formal/*.log | grep "summary: Elapsed process time" | sed "s/.*(//; s/).*//" | awk '{ s += $$1 } END { print s + 0 }'); \
+	echo "formal: $$passed passed, $$failed failed, $$process s process time"; \
 	test $$failed -eq 0
 
 # Every row of dv/mutants/mutants.csv, one test per core; a survivor, an error or a time-out fails
