@@ -44,6 +44,7 @@ SPECIAL_UNITS = {"klatovy_ldpc": "top", "kl_gf_exp": "perm", "kl_gf_log": "perm"
 FALLBACK_TESTS = {
     "layer": "dv/unit/kl_decoder/test_kl_decoder.py::test_kl_decoder",
     "ratematch": "dv/top/test_top.py",
+    "tems": "dv/unit/kl_cnp/test_kl_cnp_tems.py::test_kl_cnp_tems",
     "top": "dv/top/test_top.py",
 }
 
@@ -235,16 +236,32 @@ def write_table(path, rows):
     path.write_text(header + out.getvalue())
 
 
-def draw(table, per_class, scratch, unit=None):
+def selected_files(names):
+    """RTL files named on the command line, as paths under rtl/, in the order unit_files gives."""
+    eligible = {path.name: path for path in unit_files()}
+    chosen = set()
+    for name in names:
+        path = Path(name)
+        if path.name not in eligible:
+            raise SystemExit(f"draw: {name} is not an RTL file that may be drawn from")
+        chosen.add(path.name)
+    return [path for path in unit_files() if path.name in chosen]
+
+
+def draw(table, per_class, scratch, unit=None, files=None):
     rows = read_table(table)
     taken = {(row["file"], row["old"].strip()) for row in rows}
+    names = None if files is None else {path.relative_to(REPO).as_posix() for path in files}
     wanted = {"control": per_class, "datapath": per_class}
     for row in rows:
-        if unit is None or row["unit"] == unit:
+        if names is not None:
+            if row["file"].split(">")[-1].strip() in names:
+                wanted[row["class"]] -= 1
+        elif unit is None or row["unit"] == unit:
             wanted[row["class"]] -= 1
 
     candidates = {}
-    for path in unit_files():
+    for path in unit_files() if files is None else files:
         if unit is not None and unit_of(path.name) != unit:
             continue
         relative = path.relative_to(REPO).as_posix()
@@ -279,7 +296,7 @@ def draw(table, per_class, scratch, unit=None):
         wanted[kind] -= 1
         next_id += 1
     if not candidates:
-        raise SystemExit(f"draw: no eligible lines for unit {unit}")
+        raise SystemExit(f"draw: no eligible lines for unit {unit} in {sorted(names or [])}")
     if any(count > 0 for count in wanted.values()):
         raise SystemExit(f"draw: ran out of lines, still short of {wanted}")
     write_table(table, rows + added)
@@ -293,6 +310,8 @@ def main():
                         help="draw into the build folder and leave the committed table alone")
     parser.add_argument("--per-class", type=int, default=PER_CLASS)
     parser.add_argument("--unit", help="draw only from this unit's files, up to --per-class rows of it in each class")
+    parser.add_argument("--files", nargs="+", metavar="FILE",
+                        help="draw only from these RTL files, up to --per-class rows of them in each class")
     parser.add_argument("--scratch", type=Path, default=SCRATCH, help="folder for the random source and the dry run")
     parser.add_argument("--list", action="store_true", help="print every eligible line and its class")
     args = parser.parse_args()
@@ -309,11 +328,12 @@ def main():
     table = args.scratch / "dry_run" / "mutants.csv" if args.dry_run else args.table
     if args.dry_run and table.exists():
         table.unlink()
-    # a unit's dry run appends to a copy of the table, so that its ids follow the committed rows
-    if args.dry_run and args.unit:
+    # a unit's or a file list's dry run appends to a copy of the table, so that its ids follow the committed rows
+    if args.dry_run and (args.unit or args.files):
         table.parent.mkdir(parents=True, exist_ok=True)
         table.write_text(args.table.read_text())
-    added, pool = draw(table, args.per_class, args.scratch.resolve(), args.unit)
+    files = selected_files(args.files) if args.files else None
+    added, pool = draw(table, args.per_class, args.scratch.resolve(), args.unit, files)
     print(f"draw: {len(added)} rows appended to {table} from {pool} eligible lines")
     for row in added:
         print(f"  {row['id']} {row['file']}:{row['line']} {row['unit']} {row['class']} {row['operator']}")
