@@ -81,7 +81,10 @@ timeout {timeout}
 # thousands of small partitions.
 #
 # masked names an output that is compared only while its valid is high, in
-# both copies alike, because the consumer reads it only then.
+# both copies alike, because the consumer reads it only then. A valid with one
+# bit per store masks the output's element of that store. Its port is then merged
+# into one partition, because the valid bits leave on the port itself, and a bit
+# partition would take them as free inputs of the masked elements.
 UNMATCHED = {
     "M08": {"nets": ["walk_q", "walk_done", "walk_weight", "state_q"], "order": ("pdr", "sat")},
     "M12": {
@@ -108,6 +111,17 @@ UNMATCHED = {
             "data_word_q", "data_high_q", "data_reserved_q", "data_clear_q", "data_step_q", "data_source_q",
             "old_count", "sum", "carry", "new_word",
         ],
+    },
+    "M43": {"nets": ["cmd_d"]},
+    "M44": {
+        "nets": ["bwd_hit", "store_valid"],
+        "masked": {"bwd_hit": "store_valid"},
+        "merge": ["store_valid_bwd_hit"],
+    },
+    "M46": {
+        "nets": ["store_dc", "store_valid"],
+        "masked": {"store_dc": "store_valid"},
+        "merge": ["store_valid_store_dc"],
     },
 }
 
@@ -221,13 +235,37 @@ def write_wrapper(top, ports, out):
     return out
 
 
-def write_masked_wrapper(top, ports, masked, out):
+def enum_ports(files, top):
+    """Packages that top imports and the enum type of each of its inputs declared with one.
+
+    An enum port takes no plain vector, so the wrapper casts its inputs to the type.
+    Other typed ports need no cast and are left alone.
+    """
+    texts = [Path(path).read_text() for path in files]
+    for text in texts:
+        found = re.search(rf"^\s*module\s+{top}\b(.*?)\);", text, re.M | re.S)
+        if found is None:
+            continue
+        header = found.group(1)
+        types = {}
+        for name, port in re.findall(r"^\s*input\s+(\w+)\b.*?(\w+)\s*,?\s*$", header, re.M):
+            enum = re.compile(rf"\btypedef\s+enum\b[^;]*\}}\s*{name}\s*;")
+            if any(enum.search(other) for other in texts):
+                types[port] = name
+        imports = re.findall(r"\bimport\s+(\w+)::\*", header) if types else []
+        return imports, types
+    raise RuntimeError(f"module {top} not found")
+
+
+def write_masked_wrapper(top, ports, masked, out, files=()):
     """eq_top joins each masked output to its valid and zeroes it while the valid is low.
 
-    The valid leaves only as the top bit of the joined port, through a mux, so the
-    valid inside the module stays unmatched and is worked out from its state.
+    The valid leaves only as the top bits of the joined port, through a mux, so the
+    valid inside the module stays unmatched and is worked out from its state. A valid
+    of N bits splits its output into N equal elements, each zeroed by its own bit.
     """
     valids = set(masked.values())
+    imports, types = enum_ports(files, top) if files else ([], {})
     declarations = []
     for name, direction, width in ports:
         if name in masked or name in valids:
@@ -236,17 +274,35 @@ def write_masked_wrapper(top, ports, masked, out):
         declarations.append(f"    {kind} logic [{width - 1}:0] {name}")
     widths = {name: width for name, _, width in ports}
     for name, valid in masked.items():
-        declarations.append(f"    output logic [{widths[name]}:0] {valid}_{name}")
+        top_bit = widths[name] + widths[valid] - 1 if widths[valid] > 1 else widths[name]
+        declarations.append(f"    output logic [{top_bit}:0] {valid}_{name}")
     lines = ["module eq_top (", ",\n".join(declarations), ");"]
+    if imports:
+        lines = ["module eq_top"] + [f"  import {name}::*;" for name in imports] + ["("] + lines[1:]
     for name in list(masked) + sorted(valids):
         lines.append(f"  logic [{widths[name] - 1}:0] dut_{name};")
     connections = []
-    for name, _, _ in ports:
+    for name, direction, _ in ports:
         inner = name in masked or name in valids
-        connections.append(f"      .{name}(dut_{name})" if inner else f"      .{name}({name})")
+        if inner:
+            connections.append(f"      .{name}(dut_{name})")
+        elif direction == "input" and name in types:
+            connections.append(f"      .{name}({types[name]}'({name}))")
+        else:
+            connections.append(f"      .{name}({name})")
     lines += [f"  {top} dut (", ",\n".join(connections), "  );"]
     for name, valid in masked.items():
-        lines.append(f"  assign {valid}_{name} = dut_{valid} ? {{1'b1, dut_{name}}} : '0;")
+        if widths[valid] == 1:
+            lines.append(f"  assign {valid}_{name} = dut_{valid} ? {{1'b1, dut_{name}}} : '0;")
+            continue
+        count, width = widths[valid], widths[name]
+        if width % count:
+            raise RuntimeError(f"{name} ({width} bits) does not split into {count} elements")
+        size = width // count
+        lines.append(f"  assign {valid}_{name}[{width + count - 1}:{width}] = dut_{valid};")
+        lines.append(f"  for (genvar i = 0; i < {count}; i++) begin : g_{name}")
+        lines.append(f"    assign {valid}_{name}[i*{size}+:{size}] = dut_{valid}[i] ? dut_{name}[i*{size}+:{size}] : '0;")
+        lines.append("  end")
     lines.append("endmodule")
     out.write_text("\n".join(lines) + "\n")
     return out
@@ -270,7 +326,7 @@ def prove(row, out, snapshot, timeout, limit, top=None):
         masked = setup.get("masked")
         if masked:
             ports = module_ports(gold_files, top, work)
-            wrapper = write_masked_wrapper(top, ports, masked, work / "eq_top.sv")
+            wrapper = write_masked_wrapper(top, ports, masked, work / "eq_top.sv", gold_files)
             gold_files = gold_files + [wrapper]
             gate_files = gate_files + [wrapper]
             inner = sorted(set(masked) | set(masked.values()))
