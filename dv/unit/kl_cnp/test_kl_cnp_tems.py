@@ -568,6 +568,43 @@ async def reset_in_traffic(dut):
         await bench.run(after, [bench.cycle] * len(after))
 
 
+def tied_pair_message(rng, z, cheap):
+    """A T-EMS input with the deviations in cheap, {eta: cost}, and the rest at 40 or more."""
+    rest = rng.sample([eta for eta in range(1, 64) if eta not in cheap], MSG_LEN - 1 - len(cheap))
+    pairs = sorted(cheap.items(), key=lambda item: item[1])
+    pairs += zip(rest, sorted(rng.randrange(40, 256) for _ in rest))
+    return [z] + [z ^ eta for eta, _ in pairs], [0] + [price for _, price in pairs]
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def tied_pair_paths(dut):
+    """One edge holds deviations a and b at cost t, two others hold a and b alone at t + d,
+    so both ways of pricing the pair {a, b} without reusing an edge cost 2t + d. The tie
+    decides which edge the path takes, and the edges off the path then get Q for a ^ b."""
+    rng = random.Random(seed() + 40)
+    bench = TemsBench(dut, rng)
+    await bench.reset()
+    rows = []
+    for index, dc in enumerate([3, 4, 3, 5]):
+        sym = np.zeros((LANES, dc, MSG_LEN), dtype=np.int64)
+        cost = np.zeros((LANES, dc, MSG_LEN), dtype=np.int64)
+        for lane in range(LANES):
+            a, b = rng.sample(range(1, 64), 2)
+            low, step = rng.randrange(1, 8), rng.randrange(1, 8)
+            both, only_a, only_b = rng.sample(range(dc), 3)
+            for edge in range(dc):
+                cheap = {}
+                if edge == both:
+                    cheap = {a: low, b: low}
+                elif edge == only_a:
+                    cheap = {a: low + step}
+                elif edge == only_b:
+                    cheap = {b: low + step}
+                sym[lane, edge], cost[lane, edge] = tied_pair_message(rng, rng.randrange(64), cheap)
+        rows.append(TemsRow(index, dc, TEMS, rng, messages=(sym, cost)))
+    await bench.run(rows, [0] * len(rows))
+
+
 TESTS = [
     "every_weight",
     "back_to_back",
@@ -578,6 +615,7 @@ TESTS = [
     "mixed_kinds",
     "kind_switch",
     "reset_in_traffic",
+    "tied_pair_paths",
 ]
 
 
