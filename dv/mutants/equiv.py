@@ -63,6 +63,13 @@ xprop off
 timeout {timeout}
 """
 
+# A row whose mutant reorders the undefined constants cannot pair them by number.
+# It ties each one to zero in both copies instead, so its proof covers that value only.
+UNDEFINED_ZERO = """\
+setundef -zero
+setundef -undriven -expose
+setundef -zero -init"""
+
 # A row listed here is proved the other way round: every net keeps its name in
 # both copies but the mutated register, the registers that guard its reads and
 # the logic between them, so eqy cuts the design at the matched nets and takes
@@ -123,6 +130,7 @@ UNMATCHED = {
         "masked": {"store_dc": "store_valid"},
         "merge": ["store_valid_store_dc"],
     },
+    "M49": {"nets": ["sum", "q_choice_q", "r_choice_q"], "undefined": UNDEFINED_ZERO},
 }
 
 MATCHED_TEMPLATE = """\
@@ -332,7 +340,7 @@ def prove(row, out, snapshot, timeout, limit, top=None):
             inner = sorted(set(masked) | set(masked.values()))
             nets = [f"dut.{name}" for name in nets] + [f"dut_{name}" for name in inner]
             top = "eq_top"
-        undefined = UNDEFINED
+        undefined = setup.get("undefined", UNDEFINED)
         if masked or setup.get("purge"):
             # A net with two names (a port wrapper, or an output assigned from a
             # register) can get different drivers in gold and gate, which eqy then
