@@ -14,7 +14,7 @@ from klmodel.job import entry_address
 from sequences import AbortSeq, ProgramCodeSeq, wait_not_busy
 from stimulus import awgn_llrs, frame, llr_bytes, noise_free_llrs, sent_bits
 from top_tests import STATUS_HIST_BUSY, TIMEOUT_US, non_converging_llrs
-from w3_tests import RELEASE_1_0_MAP, SIDE_EFFECTS, Weight3BaseTest
+from w3_tests import RELEASE_1_0_MAP, SIDE_EFFECTS, Weight3AcceptanceTest, Weight3BaseTest
 
 ID_VALUE = 0x4B4C0103
 CODE_CNP = job.CODE_CNP
@@ -590,28 +590,16 @@ class TemsResetTest(TemsBaseTest):
 
 
 @pyuvm.test(timeout_time=8 * TIMEOUT_US, timeout_unit="us")
-class TemsAcceptanceTest(TemsBaseTest):
+class TemsAcceptanceTest(TemsBaseTest, Weight3AcceptanceTest):
     """100 frames of the three acceptance codes over four Eb/N0 points each, compared bit for bit."""
 
-    ring_size_log2 = 6
-    cpl_size_log2 = 8
-    frames = 100
     max_cycles = 12_000_000
 
     def pick_codes(self):
         return ("t_n384_r56_w3", "t_n384_rw22", punctured_name())
 
-    async def body(self):
-        items = {ring: [] for ring in range(job.RINGS)}
-        for number in range(self.frames):
-            name = self.code_names[number % len(self.code_names)]
-            code = codes.load(name)
-            ebn0 = ebn0_points(code)[(number // len(self.code_names)) % 4]
-            e_bits = int(self.rng.integers(code.buf_len // 2, min(2 * code.buf_len, ratematch.MAX_E)))
-            rv = int(self.rng.integers(4))
-            items[number % 4].append(self.noisy_decode(name, ebn0, rv=rv, e_bits=e_bits, slot=number % 32))
-        for ring, ring_items in items.items():
-            await self.post(ring, ring_items)
+    def ebn0_points(self, code):
+        return ebn0_points(code)
 
 
 @pyuvm.test(timeout_time=8 * TIMEOUT_US, timeout_unit="us")

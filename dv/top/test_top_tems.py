@@ -3,6 +3,10 @@
 import pytest
 
 import top_run
+from test_top_w3 import check_shards, run_shard
+
+ACCEPTANCE_FRAMES = 100
+ACCEPTANCE_SHARDS = 11
 
 
 def run(testcase, folder=None, timeout_s=1200, extra_env=None):
@@ -44,8 +48,13 @@ def test_tems_reset_while_decoding():
 
 
 @pytest.mark.slow
-def test_tems_acceptance_100_frames():
-    run("TemsAcceptanceTest", timeout_s=10800)
+@pytest.mark.parametrize("shard", range(ACCEPTANCE_SHARDS))
+def test_tems_acceptance_100_frames(shard):
+    run_shard(run, "TemsAcceptanceTest", ACCEPTANCE_FRAMES, ACCEPTANCE_SHARDS, shard, timeout_s=7200)
+
+
+def test_tems_acceptance_shards_cover_every_frame():
+    check_shards(ACCEPTANCE_FRAMES, ACCEPTANCE_SHARDS)
 
 
 @pytest.mark.slow

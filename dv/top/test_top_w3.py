@@ -46,9 +46,37 @@ def test_w3_invalidate_during_load():
     run("Weight3InvalidateDuringLoadTest")
 
 
+ACCEPTANCE_FRAMES = 100
+ACCEPTANCE_SHARDS = 5
+
+
+def shard_frames(frames, shards):
+    """Frame numbers of each shard, every shards-th frame from the shard's own first. With a shard
+    count that shares no factor with the number of codes or rings, each shard holds every code,
+    ring and Eb/N0 point."""
+    return [list(range(shard, frames, shards)) for shard in range(shards)]
+
+
+def run_shard(run, testcase, frames, shards, shard, timeout_s):
+    numbers = shard_frames(frames, shards)[shard]
+    folder = f"{testcase}_shard{shard}"
+    extra_env = {"KL_ACCEPTANCE_TOTAL": str(frames), "KL_ACCEPTANCE_FRAMES": ",".join(map(str, numbers))}
+    return run(testcase, folder, timeout_s=timeout_s, extra_env=extra_env)
+
+
+def check_shards(frames, shards):
+    numbers = sorted(number for shard in shard_frames(frames, shards) for number in shard)
+    assert numbers == list(range(frames)), f"the {shards} shards do not take each of {frames} frames once"
+
+
+def test_w3_acceptance_shards_cover_every_frame():
+    check_shards(ACCEPTANCE_FRAMES, ACCEPTANCE_SHARDS)
+
+
 @pytest.mark.slow
-def test_w3_acceptance_100_frames():
-    run("Weight3AcceptanceTest", timeout_s=7200)
+@pytest.mark.parametrize("shard", range(ACCEPTANCE_SHARDS))
+def test_w3_acceptance_100_frames(shard):
+    run_shard(run, "Weight3AcceptanceTest", ACCEPTANCE_FRAMES, ACCEPTANCE_SHARDS, shard, timeout_s=7200)
 
 
 @pytest.mark.slow

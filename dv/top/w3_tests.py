@@ -1,6 +1,7 @@
 """Top-level tests of codes with column weight 3, each a pyuvm test class."""
 
 import os
+import zlib
 
 import cocotb
 import numpy as np
@@ -603,17 +604,48 @@ class Weight3AcceptanceTest(Weight3BaseTest):
     frames = 100
     max_cycles = 6_000_000
 
+    def ebn0_points(self, code):
+        return EBN0_POINTS[code.name]
+
+    def chosen_frames(self):
+        """The frame numbers to post, all by default, or the shard in KL_ACCEPTANCE_FRAMES."""
+        listed = os.environ.get("KL_ACCEPTANCE_FRAMES")
+        if not listed:
+            return list(range(self.frames))
+        total = int(os.environ.get("KL_ACCEPTANCE_TOTAL", "0"))
+        assert total == self.frames, f"the shard was cut from {total} frames, the test has {self.frames}"
+        numbers = [int(text) for text in listed.split(",")]
+        assert len(set(numbers)) == len(numbers), f"frames listed twice in the shard {numbers}"
+        assert all(0 <= number < self.frames for number in numbers), f"shard {numbers} outside 0 to {self.frames - 1}"
+        return numbers
+
     async def body(self):
+        chosen = set(self.chosen_frames())
+
+        # Every frame is drawn, also those of other shards, so that each one takes the same
+        # random numbers, addresses and tag as in a run of all frames.
         items = {ring: [] for ring in range(job.RINGS)}
         for number in range(self.frames):
             name = self.code_names[number % len(self.code_names)]
-            ebn0 = EBN0_POINTS[name][(number // len(self.code_names)) % 4]
             code = codes.load(name)
+            ebn0 = self.ebn0_points(code)[(number // len(self.code_names)) % 4]
             e_bits = int(self.rng.integers(code.buf_len // 2, min(2 * code.buf_len, ratematch.MAX_E)))
             rv = int(self.rng.integers(4))
-            items[number % 4].append(self.noisy_decode(name, ebn0, rv=rv, e_bits=e_bits, slot=number % 32))
+            item = self.noisy_decode(name, ebn0, rv=rv, e_bits=e_bits, slot=number % 32)
+            if number in chosen:
+                items[number % 4].append(item)
+                desc = item[0]
+                crc = zlib.crc32(self.env.memory.read(desc.in_addr, desc.e_bits))
+                self.logger.info(f"frame {number}: {name} at {ebn0} dB, RV {rv}, E {e_bits}, tag {desc.tag}, "
+                                 f"LLR CRC {crc:08x}")
         for ring, ring_items in items.items():
-            await self.post(ring, ring_items)
+            if ring_items:
+                await self.post(ring, ring_items)
+
+        await self.wait_for_completions()
+        statuses = [record.status for record in self.outcomes()]
+        self.logger.info(f"model outcomes of the {len(statuses)} frames: {statuses.count(job.OK)} OK, "
+                         f"{statuses.count(job.DECODE_FAIL)} DECODE_FAIL")
 
 
 @pyuvm.test(timeout_time=8 * TIMEOUT_US, timeout_unit="us")
