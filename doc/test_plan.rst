@@ -629,7 +629,8 @@ that way.
      - As Weight3CodeRewriteTest, and no design assertion fails.
    * - Weight3AcceptanceTest (``make test-slow``)
      - 100 frames alternating w3_n192_r12 and w3_c1 at four Eb/N0 points
-       each, on four rings, with random RV and E.
+       each, on four rings, with random RV and E, run in five shards (see
+       below).
      - Every frame equal to the model.
    * - Weight3ThroughputTest (``make test-slow``)
      - 24 back-to-back frames of w3_n192_r12, and of w3_c1, that run 6
@@ -641,6 +642,24 @@ that way.
 The release 1.0 RegisterTest also commits every code file, so the new
 refused codes in ``dv/tests/cases/codes`` (bad_column_weight_0 and the
 others) are checked there.
+
+The two 100-frame acceptance runs take too long for one simulation, so
+``make test-slow`` splits each into shards that run side by side as separate
+pytest items (``test_w3_acceptance_100_frames[0]`` to ``[4]`` and
+``test_tems_acceptance_100_frames[0]`` to ``[10]``). Shard s of n posts
+frames s, s + n, s + 2n and so on. Each shard still draws all 100 frames in
+order and posts only its own, so a frame gets the same LLRs, RV, E, slot,
+addresses and tag as in a run of all 100 (the test's default when
+``KL_ACCEPTANCE_FRAMES`` is not set), and the same comparison with the model.
+The shard counts share no factor with the two or three codes or the four
+rings, so each shard mixes every code, ring and Eb/N0 point. The log lists
+each posted frame with a CRC of its LLRs, which allows a shard to be compared
+with a full run, and ends with the model's count of OK and DECODE_FAIL
+frames. ``test_w3_acceptance_shards_cover_every_frame`` and
+``test_tems_acceptance_shards_cover_every_frame`` (in ``make test``) check
+that the shards take each of the 100 frames exactly once, and the test
+itself fails if its frame count differs from the one the shards were cut
+from.
 
 Code table locks
 ----------------
@@ -800,12 +819,14 @@ checks the refused T-EMS codes in ``dv/tests/cases/codes`` too.
        its reset value, and the frames after the reset equal the model.
    * - TemsAcceptanceTest (``make test-slow``)
      - 100 frames of t_n384_r56_w3, t_n384_rw22 and the punctured T-EMS code
-       at four Eb/N0 points each, on four rings, with random RV and E.
+       at four Eb/N0 points each, on four rings, with random RV and E, run
+       in 11 shards, as the weight-3 acceptance run.
      - Every frame equal to the model.
    * - TemsThroughputTest (``make test-slow``)
      - 24 back-to-back frames that run 6 iterations, with a 200-cycle read
        latency and no backpressure, of t_n384_r56_w3, of t_n384_rw22, of
-       t_n192_r12, and of n192_r12 and t_n384_r56_w3 in turn.
+       t_n192_r12, and of n192_r12 and t_n384_r56_w3 in turn, each stream
+       its own pytest item.
      - Cycles per frame from the completion at a quarter of the stream to
        the one at three quarters, printed. No target is given for T-EMS codes
        or mixed streams.
