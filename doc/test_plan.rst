@@ -37,10 +37,12 @@ found, or a run left no readable cover file::
 ``make coverage`` passes its own stamp, and under ``make ci`` the one that
 ``make test`` writes (``build/test.start``).
 
-The test named for each point is a short one that ``make test`` and
-``make coverage`` both run. The counts are those of one run of that test on
-the simulator with seed 1. Other tests hit many of the points too, and the
-merged report shows them.
+The counts are those of one run of the named test on the simulator with
+seed 1. Other tests hit many of the points too, and the merged report shows
+them. Under ``make ci`` each top-level test runs once, in ``make test`` or
+``make coverage`` as ``dv/ci_targets.txt`` gives it, and a test marked
+``make test-slow`` in this plan does not run there. The merged report of
+``make ci`` must still show every point hit by the tests that it ran.
 
 .. list-table::
    :header-rows: 1
@@ -195,9 +197,9 @@ Invariants and corner cases
    * - An abort during decoding
      - AbortPhaseTest, AbortTest, AbortEarlyDecodingTest
    * - An abort of a job that is unloading or encoding has no effect
-     - AbortPhaseTest, RaceCornerTest
+     - AbortPhaseTest, RaceCornerTest (``make test-slow``)
    * - SLOT_INVALIDATE while a job holds the slot waits for its release
-     - RaceCornerTest
+     - RaceCornerTest (``make test-slow``)
    * - 200 frames across four codes equal to the model
      - AcceptanceTest (``make test-slow``)
    * - Encoded words are codewords and decode in one iteration
@@ -228,7 +230,7 @@ an idle block that takes one more job at the end.
    * - Test
      - Stimulus
      - Checked
-   * - AbortRaceTest
+   * - AbortRaceTest (``make test-slow``)
      - ABORT swept from 150 cycles before a decode's output AW to 3 cycles
        after its record's AW, from 6 cycles before to 3 cycles after the
        record's AW of a READ_ERR job and of a BAD_DESC descriptor, and from
@@ -244,7 +246,7 @@ an idle block that takes one more job at the end.
        event, and a sweep aims again (up to 16 times) until an abort lands in
        the cycle of the record's AW. The encoder's record moves by several
        cycles, so that sweep is not required to hit it exactly.
-   * - RingHeadRaceTest
+   * - RingHeadRaceTest (``make test-slow``)
      - A 4-entry ring whose descriptor reads take 30 extra cycles. RING_HEAD
        is written again from 4 cycles before to 45 cycles after the read of
        the previous descriptor, adding one or two entries, and three times
@@ -258,7 +260,7 @@ an idle block that takes one more job at the end.
        only that bit enabled.
      - In every trial either ``irq`` was seen high or the bit reads 1 after
        the clear. Both a kept and a cleared bit must occur.
-   * - QuiesceResetTest
+   * - QuiesceResetTest (``make test-slow``)
      - Decode and encode jobs on two rings with a 1,500-cycle fetch. Every
        ring is disabled and STATUS polled until IDLE, and then only the block
        is reset while the memory model runs on. A register read is offered in
@@ -267,7 +269,7 @@ an idle block that takes one more job at the end.
      - IDLE never reads 1 with a burst outstanding, every descriptor read
        before IDLE has its record, and after the reset no stale beat arrives
        and every job completes.
-   * - CompletionFullTest
+   * - CompletionFullTest (``make test-slow``)
      - A 4-entry completion ring that software does not drain, with write
        responses held 60 cycles, against twelve jobs of every kind. Entries
        are freed one at a time with the CPL_TAIL write swept across the
@@ -275,7 +277,8 @@ an idle block that takes one more job at the end.
      - No record write is issued while three entries are in use, counting
        writes whose response is outstanding. The records already in the ring
        stay unchanged while completions wait, and nothing is dropped.
-   * - MixedTrafficTest (36 descriptors), MixedTrafficLongTest (300, slow)
+   * - MixedTrafficTest (36 descriptors) and MixedTrafficLongTest (300), both
+       ``make test-slow``
      - Four rings of decodes on the four codes (punctured and shortened
        included) with random E, RV and ITER, NEW and COMBINE on three slots
        per ring, encodes, bad descriptors, descriptor read errors, SLVERR and
@@ -289,13 +292,13 @@ an idle block that takes one more job at the end.
        output write began or after its record was read must have no
        effect. SLOT_VALID equals the model's at the end. A slot keeps one
        code for the whole run.
-   * - HarqCodeChangeTest
+   * - HarqCodeChangeTest (``make test-slow``)
      - A COMBINE of n384_r56 onto a slot whose NEW used n288_r23, with E
        equal to and shorter than the buffer, then NEW and COMBINE of one
        code with E shorter than the buffer.
      - Records and outputs against the model, which takes the slot
        positions that no NEW has written as 0.
-   * - FlushThenDescErrorTest
+   * - FlushThenDescErrorTest (``make test-slow``)
      - FLUSH over six descriptors of a disabled ring, whose read answers
        SLVERR on the first entry and in a second round on the fifth, and over
        five descriptors behind a head that waits for its HARQ slot on an
@@ -548,7 +551,7 @@ that way.
    * - Test
      - Stimulus
      - Checked
-   * - Weight3DecodeSweepTest
+   * - Weight3DecodeSweepTest (``make test-slow``)
      - Two frames of each of the five codes, one at a point where some frames
        fail and one where nearly all converge, on four rings, with random RV
        and ITER (2 or 3). Every other frame has a random E of half to twice
@@ -578,7 +581,7 @@ that way.
      - Every frame equal to the model. The design asserts that no decision
        write meets the slot's syndrome reads, and a failed assertion fails
        the run.
-   * - Weight3HarqAbortTest
+   * - Weight3HarqAbortTest (``make test-slow``)
      - NEW and two COMBINEs of one w3_n192_r12 codeword on one slot, the last
        with half the buffer. An abort 1,500 cycles after the LLRs of a
        30-iteration w3_c1 frame arrived, beside an n192_r12 frame, and then a
@@ -809,7 +812,7 @@ checks the refused T-EMS codes in ``dv/tests/cases/codes`` too.
        it differently with either of the other two offsets, and converging
        where such a frame turns up within 12 tries.
      - Every frame equal to the model with its own code's offset.
-   * - TemsResetTest
+   * - TemsResetTest (``make test-slow``)
      - Three 4-iteration t_n384_r56_w3 frames and an n192_r12 frame, and a
        reset 500 to 2,000 cycles after the first frame's LLRs arrived, with
        the memory reset too. A CODE_CNP write is offered in the first cycle
