@@ -2,6 +2,7 @@
 [options]
 mode prove
 depth 4
+timeout 900
 
 [engines]
 smtbmc bitwuzla

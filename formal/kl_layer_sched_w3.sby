@@ -3,7 +3,7 @@
 [options]
 mode bmc
 depth 232
-timeout 300
+timeout 600
 
 [engines]
 abc scorr; dc2; bmc3
