@@ -31,7 +31,7 @@ lint:
 	@echo "lint: clean"
 
 # Testbenches run in parallel, one per core, and write below BUILD
-PYTEST_JOBS ?= auto
+PYTEST_JOBS ?= $(shell nproc)
 test test-slow coverage: export KL_BUILD_DIR := $(abspath $(BUILD))
 
 # make ci runs each test once, in the target that dv/ci_targets.txt gives it
