@@ -191,12 +191,18 @@ GATE_NETLIST := $(BUILD)/synth/$(TOP)/$(TOP).v
 GATE_RTL := $(wildcard rtl/*.sv) $(TOP_FILES)
 GATE_TIMEOUT_S ?= 14400
 
+# A release-1.0 code, a weight-3 one and a T-EMS one, each decoded in a simulation of its
+# own. GATE_JOBS runs that many side by side, at about 9 GB each.
+KL_GATE_CODES ?= n192_r12 w3_n192_r12 t_n384_r56_w3
+GATE_JOBS ?= 1
+
 $(GATE_NETLIST): $(GATE_RTL)
 	$(MAKE) synth
 
-# One short decode on the top-level testbench (KL_GATE_FRAMES, default 1)
+# Short decodes on the top-level testbench (KL_GATE_FRAMES frames of each code, default 1)
 gate-sim: $(GATE_NETLIST)
-	KL_BUILD_DIR=$(abspath $(BUILD)) KL_GATE_TIMEOUT_S=$(GATE_TIMEOUT_S) $(PYTEST) dv/gate/gate_sim.py
+	KL_BUILD_DIR=$(abspath $(BUILD)) KL_GATE_TIMEOUT_S=$(GATE_TIMEOUT_S) KL_GATE_CODES="$(KL_GATE_CODES)" \
+	  $(PYTEST) -n $(GATE_JOBS) dv/gate/gate_sim.py
 
 # Reset from X: every control output known from the release on
 gate-reset: $(GATE_NETLIST)

@@ -3,6 +3,8 @@
 import os
 from pathlib import Path
 
+import pytest
+
 import kl_sim
 
 HERE = Path(__file__).resolve().parent
@@ -17,6 +19,9 @@ WRAPPER = "tb_gate_top"
 CELL_MODELS = Path(os.path.expandvars("$FLOW_HOME/platforms/asap7/verilog/stdcell"))
 
 REWRITE = {"COCOTB_REWRITE_ASSERTION_FILES": "gate_tests.py top_tests.py env.py sequences.py axi_checker.py"}
+
+# One simulation per code, each in its own folder, so that pytest -n can run them side by side
+CODES = os.environ.get("KL_GATE_CODES", "").split()
 
 
 def netlist_sources():
@@ -37,9 +42,14 @@ def netlist_sources():
     return ["rtl/kl_pkg.sv", "rtl/ram_models.f"] + cells + [CELL_MODELS / "empty.v", NETLIST, HERE / f"{WRAPPER}.sv"]
 
 
-def test_gate_decode():
+def test_gate_codes_given():
+    assert CODES, "KL_GATE_CODES names no code"
+
+
+@pytest.mark.parametrize("code", CODES)
+def test_gate_decode(code):
     kl_sim.run_cocotb(
-        WRAPPER, netlist_sources(), "gate_tests", HERE, BUILD / "gate" / "decode", seed=1,
+        WRAPPER, netlist_sources(), "gate_tests", HERE, BUILD / "gate" / "decode" / code, seed=1,
         testcase="GateDecodeTest", timeout_s=int(os.environ.get("KL_GATE_TIMEOUT_S", "14400")),
-        extra_env=REWRITE, random_init=False, specify=False,
+        extra_env={**REWRITE, "KL_GATE_CODES": code}, random_init=False, specify=False,
     )

@@ -10,15 +10,14 @@ import pyuvm  # noqa: E402
 from top_tests import TIMEOUT_US, KlBaseTest  # noqa: E402
 
 FRAMES = int(os.environ.get("KL_GATE_FRAMES", "1"))
-CODES = os.environ.get("KL_GATE_CODES", "n192_r12 w3_n192_r12").split()
+CODES = os.environ["KL_GATE_CODES"].split()
 EBN0_DB = float(os.environ.get("KL_GATE_EBN0", "5.0"))
 ITER_LIMIT = int(os.environ.get("KL_GATE_ITER_LIMIT", "8"))
 
 
 @pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 class GateDecodeTest(KlBaseTest):
-    """Noisy frames of each code on ring 0 (a release-1.0 code and a weight-3 one by default),
-    checked against the model as in the RTL runs."""
+    """Noisy frames of each code on ring 0, checked against the model as in the RTL runs."""
 
     # The netlist simulates one or two cycles a second, so only ring 0 is set up, the
     # register port sees no back-pressure and completions are polled more often.
