@@ -55,6 +55,12 @@ ifeq ($(DESIGN_NAME),kl_ratematch)
 export MACRO_PLACE_HALO = 5 5
 endif
 
+# kl_regs at a 2 um halo left 17 router DRC violations at the pin columns of two
+# entry RAM tiles, where M4 wires ended next to the tiles' supply rails
+ifeq ($(DESIGN_NAME),kl_regs)
+export MACRO_PLACE_HALO = 5 5
+endif
+
 # kl_layer_back has 25,752 pins with the second other message of weight-3 columns,
 # which need a die edge of about 1,240 um. At 19 % it has places for 21,712.
 ifeq ($(DESIGN_NAME),kl_layer_back)
