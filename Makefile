@@ -180,7 +180,7 @@ pnr-equiv:
 	$(EQUIV_CMD) 2>&1 | tee $(SYN_OUT)/equiv.log
 
 # Figures of every unit laid out; a unit in the list without a layout or a check is an error
-PNR_REPORT_UNITS ?= ecn perm intrinsic regs enc unload jobq ratematch dma cnp_proc cnp_sched \
+PNR_REPORT_UNITS ?= ecn perm intrinsic regs enc unload jobq ratematch dma cnp_proc cnp_sched tems tems_sched \
   vnu_msg vnu_dec layer_front layer_back layer_mem layer_sched layer_jobs layer_out layer_syn hist
 PNR_REPORT_ARGS ?=
 pnr-report:
