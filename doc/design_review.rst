@@ -597,9 +597,9 @@ specification afterwards found C-11.
        ascending symbol order into the sort of four and the 16-entry merge
        list of the VNU's message path, and the list of edge k streams out
        while edge k + 1 is merged. The engine was synthesized alone.
-     - ``make synth-tems`` (worst setup slack met at 450 MHz, figure in
-       README), kl_cnp ``back_to_back`` at weight 24 with both ports at one
-       pair a cycle (``test_kl_cnp_tems.py``)
+     - ``make synth-tems`` and ``make synth`` of the whole top (worst setup
+       slack met at 450 MHz, figures in README), kl_cnp ``back_to_back`` at
+       weight 24 with both ports at one pair a cycle (``test_kl_cnp_tems.py``)
    * - T-2
      - Same review. T-EMS rows of weight 4 every 64 cycles with three minima
        sets and two extra-column sets. Row r's last edge reads its minima and
@@ -612,7 +612,9 @@ specification afterwards found C-11.
        ``max(16 dc, 68)``, full pace from weight 5. Each set asserts that it
        is not loaded while an earlier row still reads it.
      - kl_cnp ``back_to_back`` at weights 3, 4, 5, 6, 12 and 24 against the
-       model with the set assertions on, proof ``kl_tems_sched``
+       model with the set assertions on, proofs ``kl_tems_sched`` and
+       ``kl_cnp_mix_sets`` (the sequencer behind the reservation, with EMS
+       rows between the T-EMS rows)
    * - T-3
      - Same review. With one countdown per (decoder slot, layer) and first
        and last output times that assume EMS's descending edge order, a T-EMS
@@ -641,7 +643,8 @@ specification afterwards found C-11.
      - Top-level ``TemsInterleaveTest`` against the model, the alternating
        stream of ``TemsThroughputTest`` and of the kl_decoder rate
        testbench (``make test-slow``, figures in README), kl_cnp
-       ``mixed_kinds``
+       ``mixed_kinds``, proof ``kl_cnp_mix_out`` (every beat of both kinds at
+       its tabled time, at weights 3 and 4)
    * - T-5
      - Same review. dc = 3 in the first iteration with edge 0 a punctured
        VN's flat message. Q(2) is the single 0 on edge 0, so edge 0 got only
