@@ -149,18 +149,11 @@ def _build_root():
     return _repo_path(text) if text else REPO / "build"
 
 
-def _poppy_version():
+def _tool_version(tool):
     try:
-        return subprocess.run([TEAM_SIM, "--version"], capture_output=True, text=True).stdout.strip()
+        return subprocess.run([tool, "--version"], capture_output=True, text=True).stdout.strip()
     except OSError:
-        return f"{TEAM_SIM} missing"
-
-
-def _verilator_version():
-    try:
-        return subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout.strip()
-    except OSError:
-        return "verilator missing"
+        return f"{tool} missing"
 
 
 def _build_jobs():
@@ -203,7 +196,7 @@ def _verilator_build(toplevel, files, incdirs, defines, parameters, env, log, ti
     build += [str(main_cpp)] + [str(path) for path in files]
 
     digest = hashlib.sha256()
-    digest.update((_poppy_version() if compiled else _verilator_version()).encode())
+    digest.update(_tool_version(tool[0]).encode())
     digest.update("\0".join(build).encode())
     for path in files:
         digest.update(path.read_bytes())
