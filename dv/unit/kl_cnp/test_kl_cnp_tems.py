@@ -644,10 +644,6 @@ def test_kl_cnp_tems():
 
 
 @pytest.mark.unit
-@pytest.mark.known_issue(
-    "Verilator evaluates the T-EMS engine's set checks at a clock edge at time zero, before the "
-    "testbench drives reset, and with the random start state kl_tems_out's check fails there"
-)
 def test_kl_cnp_tems_verilator():
     run("verilator", sim="verilator", long=True)
 

@@ -371,13 +371,6 @@ figures.
   laid out again (syn/README.rst).
 - Verilator 5.052 computes `128'(word >> n)` wrongly when `word` is a packed
   two-dimensional array. kl_ratematch_rx uses a flat vector to avoid it.
-- The kl_cnp T-EMS testbench's Verilator run (`test_kl_cnp_tems_verilator`,
-  `make test-slow`) fails, on this RTL and on the one before it. Verilator
-  evaluates the engine's set checks at a clock edge at time zero, before the
-  testbench drives reset, and with the random start state kl_tems_out's check
-  fails there (with another seed, kl_cnp_sched's output port check). The run
-  is marked as a known issue. The RAM wrappers' checks already skip time zero
-  for this reason, and the engine's and scheduler's checks should too.
 - The top level runs streams of one code 32 to 128 cycles per frame behind
   the decoder testbench, and the alternating EMS and T-EMS stream 49 cycles
   ahead. The two decoder slots keep the offset that a stream's first frames
