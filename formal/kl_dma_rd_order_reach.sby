@@ -16,6 +16,7 @@ memory_map
 setundef -undriven -anyseq w:*rdmux*
 opt_clean
 chformal -assert -remove
+select -assert-count 1 c:two_each
 
 [files]
 rtl/kl_pkg.sv

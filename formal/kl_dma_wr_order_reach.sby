@@ -19,6 +19,7 @@ memory_map
 setundef -undriven -anyseq w:*rdmux*
 opt_clean
 chformal -assert -remove
+select -assert-count 2 c:two_each c:two_each_written %u
 
 [files]
 rtl/kl_pkg.sv
