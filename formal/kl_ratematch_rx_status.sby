@@ -9,6 +9,7 @@ abc pdr
 [script]
 read_slang -D FORMAL --top kl_ratematch_rx_formal kl_pkg.sv kl_ratematch_rx.sv kl_ratematch_rx_props.sv kl_ratematch_rx_formal.sv
 prep -top kl_ratematch_rx_formal
+select -assert-count 2 c:u_dut.u_props.rx_*
 
 [files]
 rtl/kl_pkg.sv
