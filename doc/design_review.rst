@@ -609,12 +609,19 @@ specification afterwards found C-11.
      - Each register set (input, minima table, extra column, output) is held
        from its first write to its last read, and the engine's sequencer
        admits a row only when every set is free by then. The row period is
-       ``max(16 dc, 68)``, full pace from weight 5. Each set asserts that it
-       is not loaded while an earlier row still reads it.
+       ``max(16 dc, 68)``, full pace from weight 5. The extra column and the
+       output set assert that they are not loaded while an earlier row still
+       uses them, and the minima table that it is handed over exactly at a
+       row's last write. The input registers (z of every edge and beta in
+       kl_tems_min) have no such check of their own.
      - kl_cnp ``back_to_back`` at weights 3, 4, 5, 6, 12 and 24 against the
-       model with the set assertions on, proofs ``kl_tems_sched`` and
+       model with these assertions on. The proofs ``kl_tems_sched`` and
        ``kl_cnp_mix_sets`` (the sequencer behind the reservation, with EMS
-       rows between the T-EMS rows)
+       rows between the T-EMS rows, weights 3 to 6, lead of 32 cycles) take
+       the spans from the same ``kl_tems_first`` and ``kl_tems_last`` tables
+       as the RTL. They show that the sequencer keeps the tabled spans of
+       the rows apart, not that the engine's registers are used only inside
+       these spans, which rests on the simulation runs alone
    * - T-3
      - Same review. With one countdown per (decoder slot, layer) and first
        and last output times that assume EMS's descending edge order, a T-EMS
@@ -626,10 +633,15 @@ specification afterwards found C-11.
        write times are tables by kind and weight built from both kinds'
        output times, the countdowns are 11 bits, and the CNP output-time
        assertion takes the pass's kind. The scoreboard stays per layer.
-     - kl_decoder ``tems_lone_frames`` and ``tems_beside_ems`` on
-       t_n384_r56_w3 and t_n384_rw22 with the scheduler's message-hazard
-       assertions bound in (``test_kl_decoder_tems_props``), proofs
-       ``kl_layer_sched_tems`` and ``kl_layer_sched_tems_reach``
+     - kl_decoder ``tems_beside_ems`` (t_n384_r56_w3 and t_n384_rw22, each
+       beside an EMS frame) with the scheduler's message-hazard assertions
+       bound in (``test_kl_decoder_tems_props``), and ``tems_lone_frames`` on
+       the same two codes without them (``test_kl_decoder_tems``, ``make
+       test-slow``). The bounded proof ``kl_layer_sched_tems`` (270 cycles
+       from reset, one decoder slot, no aborts) and its trace check
+       ``kl_layer_sched_tems_reach`` run on a code of three block rows and
+       three columns of weight 3, so their rows have weight 3. The weight-17
+       rows of t_n384_r56_w3 are run in the simulator only
    * - T-4
      - Same review. Slot 0 decodes n192_r12 with EMS and slot 1
        t_n384_r56_w3 with T-EMS. After a T-EMS row an EMS row can issue only
@@ -644,7 +656,10 @@ specification afterwards found C-11.
        stream of ``TemsThroughputTest`` and of the kl_decoder rate
        testbench (``make test-slow``, figures in README), kl_cnp
        ``mixed_kinds``, proof ``kl_cnp_mix_out`` (every beat of both kinds at
-       its tabled time, at weights 3 and 4)
+       its tabled time, at weights 3 and 4). The proof holds at a lead of 1
+       cycle with the engine's fit left free, not with the engine's own
+       sequencer. The leads of 32 and 33 cycles are checked in the simulator
+       only (``test_kl_cnp_props.py``)
    * - T-5
      - Same review. dc = 3 in the first iteration with edge 0 a punctured
        VN's flat message. Q(2) is the single 0 on edge 0, so edge 0 got only
@@ -657,4 +672,8 @@ specification afterwards found C-11.
        punctured VN. The case is the worked example of the design document.
      - kl_cnp ``flat_worked_example`` and ``one_flat_input``, model
        ``test_tems.py`` against a brute-force reference, accuracy of the
-       punctured T-EMS code t_n384_r56_ps (``make accuracy``)
+       punctured T-EMS code t_n384_r56_ps (``make accuracy``). The proof
+       ``kl_tems_min`` shows for any one eta that its kept minima are in
+       cost order, lie on different edges and have the right count. It does
+       not show that they are the three cheapest, which the kl_cnp tests
+       above check only through the outputs against the model
