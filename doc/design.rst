@@ -217,9 +217,10 @@ filled with the lowest unused symbols in ascending order at the missing cost
 Check node
 ~~~~~~~~~~
 
-A row of degree dc (3 to 12) of a code committed with the EMS check node has permuted input messages ``m_0 .. m_(dc-1)`` in
-the order of the row's entries. The check node computes 3(dc-2) ECNs forward
-and backward, writing ``ECN(U, V)`` with U the first operand:
+A row of degree dc (3 to 12) of a code committed with the EMS check node has
+permuted input messages ``m_0 .. m_(dc-1)`` in the order of the row's entries.
+The check node computes 3(dc-2) ECNs forward and backward, writing ``ECN(U,
+V)`` with U the first operand:
 
 * forward: ``f_0 = m_0`` and ``f_k = ECN(f_(k-1), m_k)`` for k = 1 to dc-2;
 * backward: ``b_(dc-1) = m_(dc-1)`` and ``b_k = ECN(m_k, b_(k+1))`` for
@@ -349,21 +350,21 @@ Receive hardware
 ~~~~~~~~~~~~~~~~
 
 kl_ratematch runs a job through two stages. The fetch stage asks the DMA for
-the job's E bytes and turns the byte stream into staging words of 16
-positions. The stream walks through positions k0, k0 + 1 and so on, so we cut
-it at the end of every word and at L, and each piece is added into one word
-under a lane mask. For example, with k0 = 401 and L = 1,584 the first piece
-fills lanes 1 to 15 of word 25, and the piece after position 1,583 starts again
-at lane 0 of word 0. A ring of two beats holds the bytes not yet placed, and
-a beat is taken only into a slot that is empty at the start of the cycle, so
-the DMA ready never waits on the piece decision. When k0 or L is not a
-multiple of 16, a piece needs both beats and the fetch takes a beat every
-second cycle, which costs about E/16 cycles (69 for E = 1,134). A word is
-read, added to and written back two cycles later. The fill never meets the same word twice within one lap of the buffer,
-which is at least 13 words for any code the table accepts, so the
-read-modify-write needs no forwarding. The staging RAM is never cleared. A
-valid bit per word, cleared when a fetch starts, makes an unwritten word read
-as 0.
+the job's E bytes and turns the byte stream into staging words of 16 positions.
+The stream walks through positions k0, k0 + 1 and so on, so we cut it at the
+end of every word and at L, and each piece is added into one word under a lane
+mask. For example, with k0 = 401 and L = 1,584 the first piece fills lanes 1 to
+15 of word 25, and the piece after position 1,583 starts again at lane 0 of
+word 0. A ring of two beats holds the bytes not yet placed, and a beat is taken
+only into a slot that is empty at the start of the cycle, so the DMA ready
+never waits on the piece decision. When k0 or L is not a multiple of 16, a
+piece needs both beats and the fetch takes a beat every second cycle, which
+costs about E/16 cycles (69 for E = 1,134). A word is read, added to and
+written back two cycles later. The fill never meets the same word twice within
+one lap of the buffer, which is at least 13 words for any code the table
+accepts, so the read-modify-write needs no forwarding. The staging RAM is never
+cleared. A valid bit per word, cleared when a fetch starts, makes an unwritten
+word read as 0.
 
 The commit stage owns the HARQ slots. A slot word holds the 96 LLRs of 16
 buffer VNs, so a slot is 24 words and the 32 slots are one single-port RAM.
@@ -651,9 +652,11 @@ row only when a row store is free and its three ECN units and its
 output port will be free at the times the new row needs them under this
 schedule. A row that follows a row of a different weight is therefore delayed
 at issue rather than inside the CNP, and every output keeps its fixed time and
-so its RAM time slot. The table counts each store's age from its accept. A store that has never held a row sits at the saturated age, so it raises no start flag when first taken. When
-the age reaches a unit's start time for that weight, the unit's sequencer in
-kl_cnp_sched takes up the row and drives the unit's commands to all 16 lanes.
+so its RAM time slot. The table counts each store's age from its accept. A
+store that has never held a row sits at the saturated age, so it raises no
+start flag when first taken. When the age reaches a unit's start time for that
+weight, the unit's sequencer in kl_cnp_sched takes up the row and drives the
+unit's commands to all 16 lanes.
 
 Both check nodes in one CNP
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -758,21 +761,32 @@ scheduler follows every accepted row of either kind and checks that each
 output edge starts at its tabled time by kind and in the right edge order.
 
 The bounded proof of the scheduler takes rows of both kinds, with a free
-engine fit. The induction proofs of the output port and the row stores take
-EMS rows only. Their invariants describe EMS rows, so in the simulator they
-are checked only while no T-EMS row holds a port, and the property module and
-the assertions above cover T-EMS rows there.
+engine fit. The induction proofs of the output port (kl_cnp_sched_out) and
+the row stores (kl_cnp_sched_store) take EMS rows only. Their invariants
+describe EMS rows, so in the simulator they are checked only while no T-EMS
+row holds a port, and the property module and the assertions above cover
+T-EMS rows there. Three other induction proofs cover the ports with T-EMS
+rows. The port booking of both kinds is proved on kl_cnp_rsv at full weights
+(kl_tems_cnp_rsv), the output times of T-EMS rows alone at weights 3 to 6 and
+a lead of 32 cycles (kl_tems_cnp_out), and those of both kinds mixed at
+weights 3 and 4, a lead of 1 cycle and a free engine fit (kl_cnp_mix_out).
+
+Every assertion of the CNP and of the T-EMS engine is disabled while its
+module's ``checks_off`` is set. Under the formal reader that is the reset
+alone. In simulation it is also set at time zero, because a random start state
+can show a clock edge then, before the testbench lowers rst_n.
 
 T-EMS engine
 ~~~~~~~~~~~~
 
 Every CNP lane has a T-EMS engine (kl_tems) beside its EMS processor, and one
 sequencer (kl_tems_sched) drives all 16 engines with the same command word in
-every cycle. A row goes through three register sets in turn, and each set
-takes the next row as soon as the row has moved on:
+every cycle. A row uses four register sets, and each set takes the next row
+as soon as the row has moved on:
 
-1. The minima table collects the three cheapest deviations of every eta while
-   the row's 16 dc input beats arrive.
+1. While the row's 16 dc input beats arrive, the input registers keep z of
+   every edge and beta, and the minima table collects the three cheapest
+   deviations of every eta.
 2. The extra column scans the finished table for Q and R of every eta.
 3. The output set holds Q, R and the minima that step 4 needs while the edges
    are selected and sent, one pair a cycle.
@@ -925,8 +939,14 @@ Weight   Period
 =======  ======
 
 The constant functions ``kl_tems_first`` and ``kl_tems_last`` in kl_tems_pkg
-give these spans, and ``kl_tems_period`` the period. Each set also checks
-with an assertion that it is not loaded while the previous row still reads it.
+give these spans, and ``kl_tems_period`` the period. The extra column and the
+output set each assert that they are not loaded while the previous row still
+uses them, and the minima table asserts that it is handed over exactly at a
+row's last write. The input registers have no such check. The sequencer's
+proofs take their spans from these same functions, so they show that the spans
+of two rows never overlap, but not that the engine uses its registers only
+inside them. That rests on the assertions above and on the testbenches, which
+compare every output with the model.
 
 Sequencer
 ^^^^^^^^^
@@ -953,7 +973,8 @@ Size and timing
 Synthesized alone at the slow corner (``make synth-tems``), one engine meets
 450 MHz with 168 ps to spare. Its worst path is a lane's price, from the
 registered choice through the sums and the compare to the price register. The
-sequencer has 148 registers and 1,080 ps of slack.
+sequencer, synthesized alone with ``make synth-tems_sched``, has 148 registers
+and +1,081.9 ps of slack.
 
 ==============  =========  =================================================
 Unit            Registers  Main parts
@@ -1072,10 +1093,10 @@ pass reads the decisions. It walks the layers as the passes do, Z/16 times over
 each layer's entries, and reads the 16 decisions of one base entry a cycle. It
 therefore takes Z/16 cycles per base entry, or one cycle for every 16 edges of
 the code. That is 30 cycles for w3_n192_r12 (15 entries at Z = 32) and 66
-cycles for w3_c1 (66 entries at Z = 16). A legal code has at most
-``3 nb - mb`` entries with ``mb >= nb / 6`` and ``nb Z <= 384``, so at most
-1,088 edges, which t_n384_r56_w3 reaches with 68 entries at Z = 16. No syndrome pass is longer
-than its 68 cycles, and w3_c1 is the longest for an EMS code. The slot
+cycles for w3_c1 (66 entries at Z = 16). A legal code has at most ``3 nb - mb``
+entries with ``mb >= nb / 6`` and ``nb Z <= 384``, so at most 1,088 edges,
+which t_n384_r56_w3 reaches with 68 entries at Z = 16. No syndrome pass is
+longer than its 68 cycles, and w3_c1 is the longest for an EMS code. The slot
 meanwhile starts its next iteration. A pass of the next iteration issues only
 when its first decision write will land after the syndrome pass has read every
 decision, which the scheduler works out from the pass's kind and row weight and
@@ -1091,8 +1112,8 @@ write. When that write is the iteration's last, the first decision write of the
 next iteration lands at least 81 cycles after the iteration's last decision
 write for EMS rows of weight 3 to 12, and at least ``tems_out_delay + 65``
 (156) cycles after it for T-EMS rows, against at most 78 cycles of syndrome
-pass and pipeline. The guard has never been seen to delay an EMS pass. We keep it
-because the margin rests on the order of the parity columns in row 0.
+pass and pipeline. The guard has never been seen to delay an EMS pass. We keep
+it because the margin rests on the order of the parity columns in row 0.
 
 Throughput
 ~~~~~~~~~~
@@ -1117,15 +1138,15 @@ shows, and a stream that alternates n192_r12 (EMS) and t_n384_r56_w3 takes
 7,217 cycles per frame. These figures come from the kl_decoder rate testbench
 (``make test-slow``), and no target is set for them.
 
-With two frames in flight, how many of one slot's waits the other slot's
-passes fill depends on how far apart the two frames run. Both slots decode the
-same code with the same period, so a stream keeps the offset that its first
-frames leave, and the decoder's rate holds for that offset only. The top level
-starts a stream differently from the decoder testbench, which is why its
-figures for streams of one code are 32 to 128 cycles per frame higher. The table follows one frame in
-each slot in steady state at six iterations, with the top level at a 200-cycle
-read latency. The stage times were recorded from kl_layer's slot signals in
-separate runs of the kl_decoder rate testbench, ``ThroughputTest``,
+With two frames in flight, how many of one slot's waits the other slot's passes
+fill depends on how far apart the two frames run. Both slots decode the same
+code with the same period, so a stream keeps the offset that its first frames
+leave, and the decoder's rate holds for that offset only. The top level starts
+a stream differently from the decoder testbench, which is why its figures for
+streams of one code are 32 to 128 cycles per frame higher. The table follows
+one frame in each slot in steady state at six iterations, with the top level at
+a 200-cycle read latency. The stage times were recorded from kl_layer's slot
+signals in separate runs of the kl_decoder rate testbench, ``ThroughputTest``,
 ``Weight3ThroughputTest`` and ``TemsThroughputTest``, whose slot periods give
 the cycles per frame of ``make test-slow``.
 
