@@ -50,9 +50,12 @@ export CORE_UTILIZATION = 35
 endif
 
 # kl_ratematch at a 2 um halo put a staging tile's pin column 2 um from the next
-# tile and ended with 23 router DRC violations at those pins
+# tile and ended with 23 router DRC violations at those pins. At 5 um and 45 % it
+# still left 23 M4 shorts and end-of-line violations at the same pins, so we give the
+# tiles a 10 um halo and the placer a larger die.
 ifeq ($(DESIGN_NAME),kl_ratematch)
-export MACRO_PLACE_HALO = 5 5
+export CORE_UTILIZATION = 35
+export MACRO_PLACE_HALO = 10 10
 endif
 
 # kl_regs at a 2 um halo left 17 router DRC violations at the pin columns of two
