@@ -771,10 +771,11 @@ rows. The port booking of both kinds is proved on kl_cnp_rsv at full weights
 a lead of 32 cycles (kl_tems_cnp_out), and those of both kinds mixed at
 weights 3 and 4, a lead of 1 cycle and a free engine fit (kl_cnp_mix_out).
 
-Every assertion of the CNP and of the T-EMS engine is disabled while its
-module's ``checks_off`` is set. Under the formal reader that is the reset
-alone. In simulation it is also set at time zero, because a random start state
-can show a clock edge then, before the testbench lowers rst_n.
+The assertions of the CNP and of the T-EMS engine are disabled during reset
+and at time zero, because a random start state can show a clock edge then,
+before the testbench lowers rst_n. They are simulation checks. The proofs read
+the RTL with SYNTHESIS defined, so they skip these sections and state their
+own properties in the property modules.
 
 T-EMS engine
 ~~~~~~~~~~~~

@@ -94,17 +94,10 @@ module kl_cnp
   end
 
 `ifndef SYNTHESIS
-  // A random start state can show a clock edge at time zero, before the testbench lowers
-  // rst_n, so in simulation the checks also skip that edge. The formal reader has no $time.
-  logic checks_off;
-`ifdef FORMAL
-  assign checks_off = !rst_n;
-`else
-  assign checks_off = !rst_n || $time == 0;
-`endif
-
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
-  assert property (@(posedge clk) disable iff (checks_off)
+  // The checks skip time zero, where a random start state can show a clock edge before the
+  // testbench has lowered rst_n.
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     rsv_valid && !rsv_ready |=> rsv_valid && $stable(
       rsv_dc
   ) && $stable(

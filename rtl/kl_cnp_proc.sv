@@ -208,40 +208,32 @@ module kl_cnp_proc
   assign out_found = out_q.found;
 
 `ifndef SYNTHESIS
-  // A random start state can show a clock edge at time zero, before the testbench lowers
-  // rst_n, so in simulation the checks also skip that edge. The formal reader has no $time.
-  logic checks_off;
-`ifdef FORMAL
-  assign checks_off = !rst_n;
-`else
-  assign checks_off = !rst_n || $time == 0;
-`endif
-
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
-  assert property (@(posedge clk) disable iff (checks_off) cmd_q.fwd_start |-> fifo_count_q != '0)
+  // The checks skip time zero, where a random start state can show a clock edge before the
+  // testbench has lowered rst_n.
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cmd_q.fwd_start |-> fifo_count_q != '0)
   else $error("kl_cnp_proc: forward FIFO underflow");
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     in_cmd.fifo_push && !cmd_q.fwd_start |-> fifo_count_q < (FifoBits + 1)'(FIFO_DEPTH))
   else $error("kl_cnp_proc: forward FIFO overflow");
 
-  assert property (@(posedge clk) disable iff (checks_off) !(in_cmd.merge_wr && cmd_q.merge_wr))
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !(in_cmd.merge_wr && cmd_q.merge_wr))
   else $error("kl_cnp_proc: two writes to the merge RAM in one cycle");
 
   // Results are stored in the cycle they appear, b_1 one cycle later when it comes with out_1.
-  assert property (@(posedge clk) disable iff (checks_off) cmd_q.merge_wr |-> fwd_done)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cmd_q.merge_wr |-> fwd_done)
   else $error("kl_cnp_proc: forward result stored outside its write cycle");
 
-  assert property (@(posedge clk) disable iff (checks_off) cmd_q.buf_wr_merge |-> merge_done)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cmd_q.buf_wr_merge |-> merge_done)
   else $error("kl_cnp_proc: merge result stored outside its write cycle");
 
-  assert property (@(posedge clk) disable iff (checks_off)
-    cmd_q.buf_wr_bwd |-> bwd_done || $past(
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cmd_q.buf_wr_bwd |-> bwd_done || $past(
       bwd_done
   ))
   else $error("kl_cnp_proc: backward result stored outside its write cycle");
 
-  assert property (@(posedge clk) disable iff (checks_off) cmd_q.out_load |=> kl_msg_ok(
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cmd_q.out_load |=> kl_msg_ok(
       out_q
   ) && out_q.pair[0].cost == '0)
   else $error("kl_cnp_proc: output message breaks the message rules");

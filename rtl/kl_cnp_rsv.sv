@@ -316,22 +316,15 @@ module kl_cnp_rsv
   assign out_hit = out_hit_q;
 
 `ifndef SYNTHESIS
-  // A random start state can show a clock edge at time zero, before the testbench lowers
-  // rst_n, so in simulation the checks also skip that edge. The formal reader has no $time.
-  logic checks_off;
-`ifdef FORMAL
-  assign checks_off = !rst_n;
-`else
-  assign checks_off = !rst_n || $time == 0;
-`endif
-
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
-  assert property (@(posedge clk) disable iff (checks_off)
+  // The checks skip time zero, where a random start state can show a clock edge before the
+  // testbench has lowered rst_n.
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     ems_accept |-> !store_valid_q[alloc_ptr_q] ||
       (age_q[alloc_ptr_q] > Life[store_dc_q[alloc_ptr_q]] && out_taken_q[alloc_ptr_q]))
   else $error("kl_cnp_rsv: reservation accepted without a free row store");
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     ems_accept |-> rsv_dc >= RW_BITS'(MinDc) && rsv_dc <= RW_BITS'(MaxDc) &&
       in_busy_q <= port_time_t'(Lead) && fwd_busy_q <= FwdFirst &&
       bwd_busy_q <= BwdFirst[rsv_dc] && merge_busy_q <= MergeFirst[rsv_dc])
@@ -339,21 +332,21 @@ module kl_cnp_rsv
 
   // The output port is booked in admission order: a row's first output beat must come
   // after the last output beat of every row accepted before it, whatever their kinds.
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     accept |-> out_busy_q <= (rsv_kind == KL_CNP_TEMS ? TemsOutFirst[rsv_dc] : OutFirst[rsv_dc]))
   else $error("kl_cnp_rsv: output port booked twice");
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     tems_accept |-> rsv_dc >= RW_BITS'(MinDc) && rsv_dc <= RW_BITS'(TemsMaxDc) &&
       in_busy_q <= port_time_t'(Lead) && tems_room)
   else $error("kl_cnp_rsv: T-EMS row accepted while the input port is busy at its times");
 
-  assert property (@(posedge clk) disable iff (checks_off) alloc_ptr_q < store_t'(ROW_STORES))
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) alloc_ptr_q < store_t'(ROW_STORES))
   else $error("kl_cnp_rsv: allocation pointer past the last row store");
 
   // the hit flags are the age compares that the sequencers rely on
   for (genvar store = 0; store < ROW_STORES; store++) begin : g_store_checks
-    assert property (@(posedge clk) disable iff (checks_off)
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       store_valid_q[store] && age_q[store] > time_t'(2) |->
         fwd_hit_q[store] == (age_q[store] == FwdGoAge) &&
         bwd_hit_q[store] == (age_q[store] == BwdGoAge[store_dc_q[store]]) &&
@@ -377,9 +370,11 @@ module kl_cnp_rsv
         if (dc >= MinDc && dc <= (tems ? TemsMaxDc : MaxDc)) begin
           case (port)
             0: cycles[kind*DcValues+dc] = Lead + MSG_LEN * dc - 1;
-            1: cycles[kind*DcValues+dc] = Lead + kl_kind_out_start(kl_cnp_kind_t'(kind), dc,
-                tems ? 0 : dc - 1);
-            default: cycles[kind*DcValues+dc] = Lead + MSG_LEN - 1 +
+            1:
+            cycles[kind*DcValues+dc] = Lead +
+                kl_kind_out_start(kl_cnp_kind_t'(kind), dc, tems ? 0 : dc - 1);
+            default:
+            cycles[kind*DcValues+dc] = Lead + MSG_LEN - 1 +
                 kl_kind_out_start(kl_cnp_kind_t'(kind), dc, tems ? dc - 1 : 0);
           endcase
         end
@@ -412,15 +407,19 @@ module kl_cnp_rsv
     end
   end
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     accept && check_any_q |-> check_age_q + Lead > CheckInLast[check_row_q])
   else $error("kl_cnp_rsv: input port booked while the previous row's input runs");
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     accept && check_any_q |->
       check_age_q + CheckOutFirst[{rsv_kind, rsv_dc}] > CheckOutLast[check_row_q])
-  else $error("kl_cnp_rsv: first output of a %s row of weight %0d before the last of the row before",
-              rsv_kind == KL_CNP_TEMS ? "T-EMS" : "EMS", rsv_dc);
+  else
+    $error(
+        "kl_cnp_rsv: first output of a %s row of weight %0d before the last of the row before",
+        rsv_kind == KL_CNP_TEMS ? "T-EMS" : "EMS",
+        rsv_dc
+    );
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

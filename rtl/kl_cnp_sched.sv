@@ -714,101 +714,98 @@ module kl_cnp_sched
   assign tems_in_start = tems_due_q[tems_in_ptr_q] - TemsGo[tems_dc_q[tems_in_ptr_q]] +
       clock_t'(Lead);
 
-  // A random start state can show a clock edge at time zero, before the testbench lowers
-  // rst_n, so in simulation the checks also skip that edge. The formal reader has no $time.
-  logic checks_off;
-`ifdef FORMAL
-  assign checks_off = !rst_n;
-`else
-  assign checks_off = !rst_n || $time == 0;
-`endif
-
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
+  // The checks skip time zero, where a random start state can show a clock edge before the
+  // testbench has lowered rst_n.
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     in_ctl.valid && in_kind == KL_CNP_EMS |-> in_rows_q != '0 && store_valid[in_store] &&
       in_ctl.dc == in_dc && in_ctl.edge_idx < in_dc &&
       store_age[in_store] == time_t'(Lead + 1) + time_t'({in_ctl.edge_idx, in_ctl.beat}))
   else $error("kl_cnp_sched: input beat outside a reserved EMS row's input slot");
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     in_ctl.valid && in_kind == KL_CNP_TEMS |->
       {1'b0, tems_in_ptr_q - tems_rd_ptr_q} < tems_rows_q &&
       in_ctl.dc == tems_dc_q[tems_in_ptr_q] && in_ctl.edge_idx < in_ctl.dc &&
       clock_q == tems_in_start + clock_t'({in_ctl.edge_idx, in_ctl.beat}))
   else $error("kl_cnp_sched: input beat outside a reserved T-EMS row's input slot");
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     store_valid[in_store] && store_age[in_store] > time_t'(Lead) &&
       store_age[in_store] <= time_t'(Lead) + time_t'({in_dc, BEAT_BITS'(0)}) |-> in_ctl.valid)
   else $error("kl_cnp_sched: input beat of a reserved row missing");
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     in_kind == KL_CNP_TEMS && in_rows_q != '0 && clock_q - tems_in_start <
       clock_t'({tems_dc_q[tems_in_ptr_q], BEAT_BITS'(0)}) |-> in_ctl.valid)
   else $error("kl_cnp_sched: input beat of a reserved T-EMS row missing");
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     !(accept && in_rows_q == (InRowBits + 1)'(InRows)) &&
       !(tems_accept && tems_rows_q == (TemsRowBits + 1)'(TemsRows)))
   else $error("kl_cnp_sched: row queue overflow");
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     cmd_next.out_load |-> !beat_q.valid || (beat_q.beat == BEAT_BITS'(MSG_LEN - 1) &&
       !tems_beat_next))
   else $error("kl_cnp_sched: output port collision");
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     tems_go |-> !cmd_next.out_load && (!beat_q.valid || (beat_q.beat == BEAT_BITS'(MSG_LEN - 1) &&
       !tems_beat_next)))
   else $error("kl_cnp_sched: output port claimed by both kinds");
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     tems_rows_q != '0 |-> tems_due_q[tems_rd_ptr_q] - clock_q <= TemsGo[TemsMaxDc])
   else $error("kl_cnp_sched: T-EMS row passed its output time");
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     in_cmd_q.fifo_push || in_cmd_q.bwd_wr || in_cmd_q.merge_wr || in_cmd_q.tail |->
       in_last && in_ctl.edge_idx == in_edge_q)
   else $error("kl_cnp_sched: input message cut short before its last beat");
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     (!cmd_next.buf_wr_merge || merge_entry_ok) && (!cmd_next.buf_wr_bwd || bwd_entry_ok))
   else $error("kl_cnp_sched: output buffer overflow");
 
   // Every unit must be free and next in line when a row reaches its fixed start
   for (genvar store = 0; store < ROW_STORES; store++) begin : g_store_checks
-    assert property (@(posedge clk) disable iff (checks_off)
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       store_valid[store] && fwd_hit[store] |-> fwd_go && fwd_target == store)
     else $error("kl_cnp_sched: forward unit not free at row start");
 
-    assert property (@(posedge clk) disable iff (checks_off)
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       store_valid[store] && bwd_hit[store] |-> bwd_go && bwd_target == store)
     else $error("kl_cnp_sched: backward unit not free at row start");
 
-    assert property (@(posedge clk) disable iff (checks_off)
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       store_valid[store] && merge_hit[store] |-> merge_go && merge_target == store)
     else $error("kl_cnp_sched: merge unit not free at row start");
 
-    assert property (@(posedge clk) disable iff (checks_off)
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       store_valid[store] && out_hit[store] |-> out_go && out_ptr_q == store)
     else $error("kl_cnp_sched: output port not free at row start");
   end
 
   // T-EMS output times
   for (genvar dc = MinDc; dc <= TemsMaxDc; dc++) begin : g_tems_out_checks
-    assert property (@(posedge clk) disable iff (checks_off)
-      tems_accept && rsv_dc == RW_BITS'(dc) |-> ##(Lead + kl_tems_out_start(dc, 0))
-        out_ctl.valid && out_sel == KL_CNP_TEMS && out_ctl.dc == RW_BITS'(dc) &&
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      tems_accept && rsv_dc == RW_BITS'(dc) |-> ##(Lead + kl_tems_out_start(
+        dc, 0
+    )) out_ctl.valid && out_sel == KL_CNP_TEMS && out_ctl.dc == RW_BITS'(dc) &&
         out_ctl.edge_idx == '0 && out_ctl.beat == '0)
     else $error("kl_cnp_sched: first output of a T-EMS row of weight %0d off its time", dc);
   end
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     out_ctl.valid && out_sel == KL_CNP_TEMS &&
       !(out_ctl.beat == BEAT_BITS'(MSG_LEN - 1) && out_ctl.edge_idx == out_ctl.dc - 1'b1) |=>
-      out_ctl.valid && out_sel == KL_CNP_TEMS && out_ctl.dc == $past(out_ctl.dc) &&
-      {out_ctl.edge_idx, out_ctl.beat} == $past({out_ctl.edge_idx, out_ctl.beat}) + 1'b1)
+      out_ctl.valid && out_sel == KL_CNP_TEMS && out_ctl.dc == $past(
+      out_ctl.dc
+  ) && {out_ctl.edge_idx, out_ctl.beat} == $past(
+      {out_ctl.edge_idx, out_ctl.beat}
+  ) + 1'b1)
   else $error("kl_cnp_sched: T-EMS output beat out of sequence");
   /* verilator lint_on SYNCASYNCNET */
 `endif

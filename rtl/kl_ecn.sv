@@ -241,32 +241,27 @@ module kl_ecn
     if (start) zero_head_q <= u_pair[0].cost == '0 && v_pair[0].cost == '0;
   end
 
-  // A random start state can show a clock edge at time zero, before the testbench lowers
-  // rst_n, so in simulation the checks also skip that edge. The formal reader has no $time.
-  logic checks_off;
-`ifdef FORMAL
-  assign checks_off = !rst_n;
-`else
-  assign checks_off = !rst_n || $time == 0;
-`endif
-
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
-  assert property (@(posedge clk) disable iff (checks_off) start |-> state_q == ECN_IDLE)
+  // The checks skip time zero, where a random start state can show a clock edge before the
+  // testbench has lowered rst_n.
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) start |-> state_q == ECN_IDLE)
   else $error("kl_ecn: operands loaded while an operation runs");
 
-  assert property (@(posedge clk) disable iff (checks_off) state_q == ECN_WALK |-> $onehot(
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) state_q == ECN_WALK |-> $onehot(
       win
   ) && |(win & cur_live_q))
   else $error("kl_ecn: no live bubble won the race");
 
-  assert property (@(posedge clk) disable iff (checks_off) done |-> kl_cnp_pkg::kl_msg_ok(result))
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) done |-> kl_cnp_pkg::kl_msg_ok(
+      result
+  ))
   else $error("kl_ecn: result breaks the message rules");
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     done && zero_head_q |-> result.pair[0].cost == '0)
   else $error("kl_ecn: result does not start at cost 0");
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     done && result.found < FOUND_BITS'(MSG_LEN) |->
       result.pair[MSG_LEN-1].cost == missing_q)
   else $error("kl_ecn: fillers are not at the missing cost");

@@ -162,6 +162,14 @@ module kl_tems_min
     return 1'b1;
   endfunction
 
+  // every kept deviation of an eta comes from an earlier edge than the one written now
+  function automatic logic edges_before(kl_tems_minima_t minima, kl_tems_edge_t edge_idx);
+    for (int index = 0; index < MINIMA; index++) begin
+      if (32'(minima.count) > index && minima.entry[index].edge_idx >= edge_idx) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // deviations of each eta in the table's row, counted from the input beats
   kl_sym_t check_z_q;
   logic [1:0] check_valid_q;
@@ -193,35 +201,30 @@ module kl_tems_min
     end
   end
 
-  // A random start state can show a clock edge at time zero, before the testbench lowers
-  // rst_n, so in simulation the checks also skip that edge. The formal reader has no $time.
-  logic checks_off;
-`ifdef FORMAL
-  assign checks_off = !rst_n;
-`else
-  assign checks_off = !rst_n || $time == 0;
-`endif
-
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
-  assert property (@(posedge clk) disable iff (checks_off) read_valid_q |-> read_eta_q != '0)
+  // The checks skip time zero, where a random start state can show a clock edge before the
+  // testbench has lowered rst_n.
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) read_valid_q |-> read_eta_q != '0)
   else $error("kl_tems_min: a deviation of 0, the edge's symbols are not distinct");
 
-  assert property (@(posedge clk) disable iff (checks_off)
-    write_valid_q && write_old_q.count != '0 |->
-      write_old_q.entry[32'(write_old_q.count) - 1].edge_idx < write_new_q.edge_idx)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) write_valid_q |-> edges_before(
+      write_old_q, write_new_q.edge_idx
+  ))
   else $error("kl_tems_min: deviations of one eta arrived out of edge order");
 
   // the table goes to the extra column with the row's last write, and no other row writes it then
-  assert property (@(posedge clk) disable iff (checks_off) cmd.scan_load |-> write_valid_q && write_last_q)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cmd.scan_load |-> write_valid_q && write_last_q)
   else $error("kl_tems_min: minima table handed over away from the row's last write");
 
-  assert property (@(posedge clk) disable iff (checks_off) write_last_q |-> cmd.scan_load)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) write_last_q |-> cmd.scan_load)
   else $error("kl_tems_min: a row's last deviation was written without a handover");
 
-  assert property (@(posedge clk) disable iff (checks_off) write_valid_q |-> minima_ok(inserted))
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) write_valid_q |-> minima_ok(
+      inserted
+  ))
   else $error("kl_tems_min: minima of eta %0d out of order or from one edge", write_eta_q);
 
-  assert property (@(posedge clk) disable iff (checks_off) count_q == check_count_q)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) count_q == check_count_q)
   else $error("kl_tems_min: minima count differs from the row's deviations");
   /* verilator lint_on SYNCASYNCNET */
 `endif

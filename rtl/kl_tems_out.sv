@@ -195,23 +195,16 @@ module kl_tems_out
   end
 
 `ifndef SYNTHESIS
-  // A random start state can show a clock edge at time zero, before the testbench lowers
-  // rst_n, so in simulation the checks also skip that edge. The formal reader has no $time.
-  logic checks_off;
-`ifdef FORMAL
-  assign checks_off = !rst_n;
-`else
-  assign checks_off = !rst_n || $time == 0;
-`endif
-
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
-  assert property (@(posedge clk) disable iff (checks_off) cmd.out_load |-> !busy_q || (cmd.out_valid && cmd.out_last))
+  // The checks skip time zero, where a random start state can show a clock edge before the
+  // testbench has lowered rst_n.
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cmd.out_load |-> !busy_q || (cmd.out_valid && cmd.out_last))
   else $error("kl_tems_out: extra column overwritten before the previous row's last read");
 
-  assert property (@(posedge clk) disable iff (checks_off) cmd.out_valid |-> busy_q)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cmd.out_valid |-> busy_q)
   else $error("kl_tems_out: output read without a row");
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     sort_valid_q[1] && sort_group_q[1] != '0 |-> $past(
       sort_valid_q[1]
   ) && sort_group_q[1] == $past(

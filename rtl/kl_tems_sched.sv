@@ -268,7 +268,7 @@ module kl_tems_sched
       check_blocked_q <= accept;
       if (accept) begin
         check_age_q <= 1;
-        check_dc_q <= accept_dc;
+        check_dc_q  <= accept_dc;
         check_any_q <= 1'b1;
       end else if (check_age_q < CheckAgeMax) begin
         check_age_q <= check_age_q + 1;
@@ -295,44 +295,40 @@ module kl_tems_sched
     end
   end
 
-  // A random start state can show a clock edge at time zero, before the testbench lowers
-  // rst_n, so in simulation the checks also skip that edge. The formal reader has no $time.
-  logic checks_off;
-`ifdef FORMAL
-  assign checks_off = !rst_n;
-`else
-  assign checks_off = !rst_n || $time == 0;
-`endif
-
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
-  assert property (@(posedge clk) disable iff (checks_off) accept |-> fits_q[accept_dc])
+  // The checks skip time zero, where a random start state can show a clock edge before the
+  // testbench has lowered rst_n.
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) accept |-> fits_q[accept_dc])
   else $error("kl_tems_sched: row of weight %0d accepted while it does not fit", accept_dc);
 
-  assert property (@(posedge clk) disable iff (checks_off) accept |-> !wait_valid_q)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) accept |-> !wait_valid_q)
   else $error("kl_tems_sched: row accepted while another waits for its first beat");
 
-  assert property (@(posedge clk) disable iff (checks_off) start |-> !in_active_q || in_last)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) start |-> !in_active_q || in_last)
   else $error("kl_tems_sched: row started while the previous row's input runs");
 
-  assert property (@(posedge clk) disable iff (checks_off) in_last |-> !scan_active_q || scan_done)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) in_last |-> !scan_active_q || scan_done)
   else $error("kl_tems_sched: extra column taken while the previous row still uses it");
 
-  assert property (@(posedge clk) disable iff (checks_off) scan_done |-> !out_active_q || out_last)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) scan_done |-> !out_active_q || out_last)
   else $error("kl_tems_sched: output taken while the previous row still uses it");
 
   // register sets and fits
-  assert property (@(posedge clk) disable iff (checks_off) accept |-> check_fits[accept_dc])
-  else $error("kl_tems_sched: row of weight %0d accepted into a set that the previous row holds",
-              accept_dc);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) accept |-> check_fits[accept_dc])
+  else
+    $error(
+        "kl_tems_sched: row of weight %0d accepted into a set that the previous row holds",
+        accept_dc
+    );
 
-  assert property (@(posedge clk) disable iff (checks_off) fits_q == check_fits)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) fits_q == check_fits)
   else $error("kl_tems_sched: fits %h where the sets give %h", fits_q, check_fits);
 
   // fixed command times of every row
   for (genvar dc = MinDc; dc <= MaxDc; dc++) begin : g_row_check
     localparam logic [RW_BITS+BEAT_BITS-1:0] LastIndex = (RW_BITS + BEAT_BITS)'(MSG_LEN * dc - 1);
 
-    assert property (@(posedge clk) disable iff (checks_off)
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       accept && accept_dc == RW_BITS'(dc) |-> ##(Lead - 1)
         cmd.in_valid && {cmd.in_edge, cmd.in_beat} == '0 ##(MSG_LEN * dc - 1)
         cmd.in_valid && cmd.in_last && {cmd.in_edge, cmd.in_beat} == LastIndex ##RMW_CYCLES
@@ -343,37 +339,47 @@ module kl_tems_sched
     else $error("kl_tems_sched: row of weight %0d off its command times", dc);
   end
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     cmd.in_valid && {cmd.in_edge, cmd.in_beat} == '0 |-> check_any_q && check_age_q == Lead - 1)
   else $error("kl_tems_sched: input of a row that was not accepted");
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     cmd.in_valid && !cmd.in_last |=> cmd.in_valid
-      && {cmd.in_edge, cmd.in_beat} == $past({cmd.in_edge, cmd.in_beat}) + 1'b1)
+      && {cmd.in_edge, cmd.in_beat} == $past(
+      {cmd.in_edge, cmd.in_beat}
+  ) + 1'b1)
   else $error("kl_tems_sched: input beat out of sequence");
 
-  assert property (@(posedge clk) disable iff (checks_off)
-    cmd.scan_load |-> $past(cmd.in_valid && cmd.in_last, RMW_CYCLES))
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cmd.scan_load |-> $past(
+      cmd.in_valid && cmd.in_last, RMW_CYCLES
+  ))
   else $error("kl_tems_sched: minima table handed over away from a row's last write");
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     cmd.out_load |-> check_step_q == SCAN_STEPS + SCAN_TAIL)
   else $error("kl_tems_sched: output set loaded away from the end of a scan");
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     cmd.scan_swap == (check_step_q <= SCAN_STEPS)
       && cmd.scan_price == (check_step_q >= 2 && check_step_q <= SCAN_STEPS + 1)
-      && (!cmd.scan_swap || cmd.scan_dim == kl_tems_swap_dim(GF_BITS'(check_step_q)))
-      && (!cmd.scan_price || cmd.scan_eta1 == kl_tems_gray(GF_BITS'(check_step_q - 1))))
+      && (!cmd.scan_swap || cmd.scan_dim == kl_tems_swap_dim(
+      GF_BITS'(check_step_q)
+  )) && (!cmd.scan_price || cmd.scan_eta1 == kl_tems_gray(
+      GF_BITS'(check_step_q - 1)
+  )))
   else $error("kl_tems_sched: scan step %0d out of order", check_step_q);
 
-  assert property (@(posedge clk) disable iff (checks_off)
-    cmd.out_valid && {cmd.out_edge, cmd.out_group} == '0 |-> $past(cmd.out_load))
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    cmd.out_valid && {cmd.out_edge, cmd.out_group} == '0 |-> $past(
+      cmd.out_load
+  ))
   else $error("kl_tems_sched: output of a row that was not loaded");
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     cmd.out_valid && !cmd.out_last |=> cmd.out_valid
-      && {cmd.out_edge, cmd.out_group} == $past({cmd.out_edge, cmd.out_group}) + 1'b1)
+      && {cmd.out_edge, cmd.out_group} == $past(
+      {cmd.out_edge, cmd.out_group}
+  ) + 1'b1)
   else $error("kl_tems_sched: output read out of sequence");
   /* verilator lint_on SYNCASYNCNET */
 `endif

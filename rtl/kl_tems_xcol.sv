@@ -168,24 +168,17 @@ module kl_tems_xcol
   end
 
 `ifndef SYNTHESIS
-  // A random start state can show a clock edge at time zero, before the testbench lowers
-  // rst_n, so in simulation the checks also skip that edge. The formal reader has no $time.
-  logic checks_off;
-`ifdef FORMAL
-  assign checks_off = !rst_n;
-`else
-  assign checks_off = !rst_n || $time == 0;
-`endif
-
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
-  assert property (@(posedge clk) disable iff (checks_off) cmd.in_last |-> !busy_q || cmd.out_load)
+  // The checks skip time zero, where a random start state can show a clock edge before the
+  // testbench has lowered rst_n.
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cmd.in_last |-> !busy_q || cmd.out_load)
   else $error("kl_tems_xcol: a row took the extra column while the previous row still used it");
 
-  assert property (@(posedge clk) disable iff (checks_off)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     cmd.scan_load || cmd.scan_swap || cmd.scan_price || cmd.out_load |-> busy_q)
   else $error("kl_tems_xcol: extra column step without a row");
 
-  assert property (@(posedge clk) disable iff (checks_off) cmd.scan_price |-> scan_eta1_q == cmd.scan_eta1)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cmd.scan_price |-> scan_eta1_q == cmd.scan_eta1)
   else $error("kl_tems_xcol: the scan register does not hold the priced eta1");
   /* verilator lint_on SYNCASYNCNET */
 `endif
