@@ -1,7 +1,7 @@
-# Bounded proof, 10 cycles from reset, of the read bursts and client streams of kl_dma_rd
+# Bounded proof, 11 cycles from reset, of the read bursts and client streams of kl_dma_rd
 [options]
 mode bmc
-depth 10
+depth 11
 timeout 600
 
 [engines]
