@@ -1,8 +1,8 @@
-# Bounded proof, 10 cycles from reset, of the write bursts, W beats and responses of kl_dma_wr
+# Bounded proof, 12 cycles from reset, of the write bursts, W beats and responses of kl_dma_wr
 [options]
 mode bmc
-depth 10
-timeout 600
+depth 12
+timeout 1500
 
 [engines]
 abc bmc3
