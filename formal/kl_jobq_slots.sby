@@ -1,7 +1,7 @@
 # Bounded proof of HARQ slot ownership in kl_jobq with two jobs on one slot from two rings, deep enough for both jobs to load and release it
 [options]
 mode bmc
-depth 11
+depth 12
 timeout 300
 
 [engines]
