@@ -62,4 +62,25 @@ module kl_cnp_sched_formal
       .out_sel    (out_sel)
   );
 
+  // a second start of each ECN unit, where its spacing check first means something
+  logic fwd_seen_q;
+  logic bwd_seen_q;
+  logic merge_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fwd_seen_q <= 1'b0;
+      bwd_seen_q <= 1'b0;
+      merge_seen_q <= 1'b0;
+    end else begin
+      fwd_seen_q <= fwd_seen_q || cmd.fwd_start;
+      bwd_seen_q <= bwd_seen_q || cmd.bwd_start;
+      merge_seen_q <= merge_seen_q || cmd.merge_start;
+    end
+  end
+
+  second_fwd: cover property (@(posedge clk) rst_n && fwd_seen_q && cmd.fwd_start);
+  second_bwd: cover property (@(posedge clk) rst_n && bwd_seen_q && cmd.bwd_start);
+  second_merge: cover property (@(posedge clk) rst_n && merge_seen_q && cmd.merge_start);
+
 endmodule
