@@ -1,7 +1,7 @@
 # Bounded proof of kl_jobq with one job, one HARQ slot and one ring, deep enough for a decode job to go from allocation to the retire of its record
 [options]
 mode bmc
-depth 15
+depth 16
 timeout 300
 
 [engines]
