@@ -201,7 +201,7 @@ Invariants and corner cases
    * - SLOT_INVALIDATE while a job holds the slot waits for its release
      - RaceCornerTest (``make test-slow``)
    * - 200 frames across four codes equal to the model
-     - AcceptanceTest (``make test-slow``)
+     - AcceptanceTest (``make test-slow``, in nine shards)
    * - Encoded words are codewords and decode in one iteration
      - EncodeTest
    * - 3,600 cycles per frame at 6 iterations on n192_r12
@@ -646,23 +646,24 @@ The release 1.0 RegisterTest also commits every code file, so the new
 refused codes in ``dv/tests/cases/codes`` (bad_column_weight_0 and the
 others) are checked there.
 
-The two 100-frame acceptance runs take too long for one simulation, so
-``make test-slow`` splits each into shards that run side by side as separate
-pytest items (``test_w3_acceptance_100_frames[0]`` to ``[4]`` and
+The acceptance runs take too long for one simulation, so ``make test-slow``
+splits each into shards that run side by side as separate pytest items
+(``test_acceptance_200_frames[0]`` to ``[8]``,
+``test_w3_acceptance_100_frames[0]`` to ``[4]`` and
 ``test_tems_acceptance_100_frames[0]`` to ``[10]``). Shard s of n posts
-frames s, s + n, s + 2n and so on. Each shard still draws all 100 frames in
+frames s, s + n, s + 2n and so on. Each shard still draws all the frames in
 order and posts only its own, so a frame gets the same LLRs, RV, E, slot,
-addresses and tag as in a run of all 100 (the test's default when
+addresses and tag as in a run of all of them (the test's default when
 ``KL_ACCEPTANCE_FRAMES`` is not set), and the same comparison with the model.
-The shard counts share no factor with the two or three codes or the four
+The shard counts share no factor with the number of codes or the four
 rings, so each shard mixes every code, ring and Eb/N0 point. The log lists
 each posted frame with a CRC of its LLRs, which allows a shard to be compared
 with a full run, and ends with the model's count of OK and DECODE_FAIL
-frames. ``test_w3_acceptance_shards_cover_every_frame`` and
+frames. ``test_acceptance_shards_cover_every_frame``,
+``test_w3_acceptance_shards_cover_every_frame`` and
 ``test_tems_acceptance_shards_cover_every_frame`` (in ``make test``) check
-that the shards take each of the 100 frames exactly once, and the test
-itself fails if its frame count differs from the one the shards were cut
-from.
+that the shards take each frame exactly once, and the test itself fails if
+its frame count differs from the one the shards were cut from.
 
 Code table locks
 ----------------

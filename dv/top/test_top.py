@@ -3,10 +3,15 @@
 import pytest
 
 import top_run
+from test_top_w3 import check_shards, run_shard
+
+# An odd shard count, so that each shard takes every one of the four codes and rings
+ACCEPTANCE_FRAMES = 200
+ACCEPTANCE_SHARDS = 9
 
 
-def run(testcase, timeout_s=1200, extra_env=None):
-    return top_run.run("top_tests", testcase, timeout_s=timeout_s, extra_env=extra_env)
+def run(testcase, folder=None, timeout_s=1200, extra_env=None):
+    return top_run.run("top_tests", testcase, folder=folder, timeout_s=timeout_s, extra_env=extra_env)
 
 
 pytestmark = pytest.mark.top
@@ -87,9 +92,14 @@ def test_throughput():
             print(f"cycles per frame at 6 iterations: {figure.read_text().strip()}")
 
 
+def test_acceptance_shards_cover_every_frame():
+    check_shards(ACCEPTANCE_FRAMES, ACCEPTANCE_SHARDS)
+
+
 @pytest.mark.slow
-def test_acceptance_200_frames():
-    run("AcceptanceTest", timeout_s=7200)
+@pytest.mark.parametrize("shard", range(ACCEPTANCE_SHARDS))
+def test_acceptance_200_frames(shard):
+    run_shard(run, "AcceptanceTest", ACCEPTANCE_FRAMES, ACCEPTANCE_SHARDS, shard, timeout_s=7200)
 
 
 def test_decode_corners():

@@ -1,6 +1,7 @@
 """Top-level tests of klatovy_ldpc, each a pyuvm test class."""
 
 import os
+import zlib
 
 import cocotb
 import numpy as np
@@ -43,6 +44,18 @@ def codeword_from_bits(code, info, rv, bits):
     word[: code.punct] = info[: code.punct]
     return word
 
+
+def acceptance_frames(frames):
+    """The frame numbers an acceptance run posts, all by default, or the shard in KL_ACCEPTANCE_FRAMES."""
+    listed = os.environ.get("KL_ACCEPTANCE_FRAMES")
+    if not listed:
+        return list(range(frames))
+    total = int(os.environ.get("KL_ACCEPTANCE_TOTAL", "0"))
+    assert total == frames, f"the shard was cut from {total} frames, the test has {frames}"
+    numbers = [int(text) for text in listed.split(",")]
+    assert len(set(numbers)) == len(numbers), f"frames listed twice in the shard {numbers}"
+    assert all(0 <= number < frames for number in numbers), f"shard {numbers} outside 0 to {frames - 1}"
+    return numbers
 
 class KlBaseTest(uvm_test):
     """Resets the block, sets up rings and codes, runs body() and waits for every completion."""
@@ -422,6 +435,10 @@ class AcceptanceTest(KlBaseTest):
     async def body(self):
         points = {"n192_r12": (1.0, 1.5, 2.0, 3.0), "n384_r13": (1.5, 2.0, 2.5, 3.5),
                   "n384_r56": (3.0, 3.5, 4.0, 5.0), "n288_r23": (1.5, 2.0, 2.5, 3.5)}
+        chosen = set(acceptance_frames(self.frames))
+
+        # Every frame is drawn, also those of other shards, so that each one takes the same
+        # random numbers, addresses and tag as in a run of all frames.
         items = {ring: [] for ring in range(4)}
         for number in range(self.frames):
             name = self.code_names[number % len(self.code_names)]
@@ -430,9 +447,22 @@ class AcceptanceTest(KlBaseTest):
             rv = int(self.rng.integers(4))
             code = codes.load(name)
             e_bits = int(self.rng.integers(code.buf_len // 2, min(2 * code.buf_len, ratematch.MAX_E)))
-            items[ring].append(self.noisy_decode(name, ebn0, rv=rv, e_bits=e_bits, slot=number % 32))
+            item = self.noisy_decode(name, ebn0, rv=rv, e_bits=e_bits, slot=number % 32)
+            if number in chosen:
+                items[ring].append(item)
+                desc = item[0]
+                crc = zlib.crc32(self.env.memory.read(desc.in_addr, desc.e_bits))
+                self.logger.info(f"frame {number}: {name} at {ebn0} dB, RV {rv}, E {e_bits}, tag {desc.tag}, "
+                                 f"LLR CRC {crc:08x}")
         for ring, ring_items in items.items():
-            await self.post(ring, ring_items)
+            if ring_items:
+                await self.post(ring, ring_items)
+
+        await self.wait_for_completions()
+        records = [item.results[0].record for jobs, _ in self.env.scoreboard.groups for item in jobs]
+        statuses = [record.status for record in records]
+        self.logger.info(f"model outcomes of the {len(statuses)} frames: {statuses.count(job.OK)} OK, "
+                         f"{statuses.count(job.DECODE_FAIL)} DECODE_FAIL")
 
 
 @pyuvm.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")

@@ -14,7 +14,7 @@ from klmodel import channel, decoder, job, ratematch
 from klmodel.job import entry_address
 from sequences import AbortSeq, ProgramCodeSeq, wait_not_busy
 from stimulus import awgn_llrs, frame, llr_bytes, noise_free_llrs, sent_bits
-from top_tests import STATUS_HIST_BUSY, TIMEOUT_US, KlBaseTest, non_converging_llrs
+from top_tests import STATUS_HIST_BUSY, TIMEOUT_US, KlBaseTest, acceptance_frames, non_converging_llrs
 
 W3_CODES = ("w3_n192_r12", "w3_n384_r13", "w3_mixed_rw12", "w3_c1", "w3_z64")
 THROUGHPUT_CODES = ("w3_n192_r12", "w3_c1")
@@ -608,16 +608,7 @@ class Weight3AcceptanceTest(Weight3BaseTest):
         return EBN0_POINTS[code.name]
 
     def chosen_frames(self):
-        """The frame numbers to post, all by default, or the shard in KL_ACCEPTANCE_FRAMES."""
-        listed = os.environ.get("KL_ACCEPTANCE_FRAMES")
-        if not listed:
-            return list(range(self.frames))
-        total = int(os.environ.get("KL_ACCEPTANCE_TOTAL", "0"))
-        assert total == self.frames, f"the shard was cut from {total} frames, the test has {self.frames}"
-        numbers = [int(text) for text in listed.split(",")]
-        assert len(set(numbers)) == len(numbers), f"frames listed twice in the shard {numbers}"
-        assert all(0 <= number < self.frames for number in numbers), f"shard {numbers} outside 0 to {self.frames - 1}"
-        return numbers
+        return acceptance_frames(self.frames)
 
     async def body(self):
         chosen = set(self.chosen_frames())
