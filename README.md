@@ -63,7 +63,7 @@ Each feature is shown by the tests named beside it. Unit tests are in
 | Reset from any random start state, on both simulators | top `RandomStartTest` (seeds 2 to 5), `HistResetTest` |
 | Histograms of decode outcomes per code (bins 1 to 30 for OK by iteration count, bin 31 for DECODE_FAIL), ENABLE, a filter on first transmissions or combined decodes, HIST_CLEAR, read-and-clear, saturating 32-bit counters, zero after reset | kl_hist unit tests and proof `kl_hist_count`, top `HistRegisterTest`, `HistTrafficTest`, `HistControlTest`, `HistClearRaceTest`, `HistReadClearTest`, `HistResetTest`, `HistBackToBackTest`, `HistEventQueueTest`, `HistReadErrorTest` |
 | Codes whose information columns have weight 2 or 3, mixed in one code, up to 72 base entries (CODE_COUNT, entries 48 to 71 at 0x300), with a refusal reason for each bad column; decoded with three message halves and encoded bit-exactly with the model | kl_regs `weight3_commit_and_links`, `weight3_refusals`, `weight3_entry_windows`, kl_vnu weight-3 tests, kl_decoder `test_kl_decoder_w3.py` (in `make test-slow`), kl_enc `mixed_codes_random_stalls`, proofs `kl_layer_sched`, `kl_layer_sched_w3`, top `Weight3DecodeSweepTest`, `Weight3EncodeTest`, `Weight3InterleaveTest`, `Weight3SyndromeGuardTest`, `Weight3HarqAbortTest`, `Weight3RegisterTest`, `Weight3CodeRewriteTest`, `Weight3InvalidateDuringLoadTest`, `Weight3AcceptanceTest` (100 frames) |
-| Trellis-EMS check node chosen per code (CODE_CNP.KIND), for rows of weight 3 to 24, with three minima per deviation and the extra column's Q and R, one T-EMS engine beside the EMS processor in each of the 16 CNP lanes, both kinds sharing the CNP's ports and interleaving in the two decoder slots; an optional offset per code (CODE_CNP.OFFSET) in place of CNP_OFFSET; refusal CHECK_NODE for an EMS code with a row above 12 | model `test_tems.py` (against a brute-force reference), kl_cnp `test_kl_cnp_tems.py` (every weight 3 to 24, back to back, the review's flat-input case, EMS and T-EMS mixed, reset), kl_decoder `test_kl_decoder_tems.py` (with the scheduler's hazard checks bound in), kl_regs `code_cnp_register`, `code_cnp_lock`, `check_node_refusals`, kl_jobq `per_code_offset`, kl_enc `tems_case_codes`, kl_cnp `tied_pair_paths` (equal-cost pairs, so the tie rule decides each path), proofs `kl_tems_min`, `kl_tems_sched`, `kl_tems_cnp_rsv`, `kl_tems_cnp_out`, `kl_cnp_mix_out` and `kl_cnp_mix_sets` (EMS and T-EMS rows mixed), `kl_layer_sched_tems`, top `TemsRegisterTest`, `TemsDecodeSweepTest`, `TemsInterleaveTest`, `TemsOffsetTest`, and in `make test-slow` `TemsResetTest`, `TemsEncodeTest`, `TemsHarqAbortTest`, `TemsAcceptanceTest` (100 frames in 11 shards), `TemsThroughputTest` (four streams) |
+| Trellis-EMS check node chosen per code (CODE_CNP.KIND), for rows of weight 3 to 24, with three minima per deviation and the extra column's Q and R, one T-EMS engine beside the EMS processor in each of the 16 CNP lanes, both kinds sharing the CNP's ports and interleaving in the two decoder slots; an optional offset per code (CODE_CNP.OFFSET) in place of CNP_OFFSET; refusal CHECK_NODE for an EMS code with a row above 12 | model `test_tems.py` (against a brute-force reference), kl_cnp `test_kl_cnp_tems.py` (every weight 3 to 24, back to back, the review's flat-input case, EMS and T-EMS mixed, reset), kl_decoder `test_kl_decoder_tems.py` (its `tems_beside_ems` case also with the scheduler's hazard checks bound in), kl_regs `code_cnp_register`, `code_cnp_lock`, `check_node_refusals`, kl_jobq `per_code_offset`, kl_enc `tems_case_codes`, kl_cnp `tied_pair_paths` (equal-cost pairs, so the tie rule decides each path), proofs `kl_tems_min`, `kl_tems_sched`, `kl_tems_cnp_rsv`, `kl_tems_cnp_out`, `kl_cnp_mix_out` and `kl_cnp_mix_sets` (EMS and T-EMS rows mixed), `kl_layer_sched_tems`, top `TemsRegisterTest`, `TemsDecodeSweepTest`, `TemsInterleaveTest`, `TemsOffsetTest`, and in `make test-slow` `TemsResetTest`, `TemsEncodeTest`, `TemsHarqAbortTest`, `TemsAcceptanceTest` (100 frames in 11 shards), `TemsThroughputTest` (four streams) |
 
 The design is described in `doc/design.rst`, the ports, registers and memory
 formats in `doc/interface.rst`, the review findings in
