@@ -295,6 +295,44 @@ def read_results(results):
     return passed, failed
 
 
+def run_plain(toplevel, sources, build_dir, plusargs=(), seed=1, timeout_s=600, specify=True, threads=None):
+    """Compile and run a plain SystemVerilog testbench on Poppy (poppy sim), from X and without VPI.
+
+    Raises AssertionError on a non-zero exit, a time-out, and an error or assertion line in the
+    log, and returns the log (sim.log in build_dir). With /usr/bin/time present, its wall time
+    and peak memory go to time.txt beside it.
+    """
+    build_dir = Path(build_dir).resolve()
+    build_dir.mkdir(parents=True, exist_ok=True)
+    log = build_dir / "sim.log"
+    files, incdirs, defines = expand_sources(sources)
+    if shutil.which(TEAM_SIM) is None:
+        raise AssertionError(f"simulator '{TEAM_SIM}' is not on PATH")
+    cmd = [TEAM_SIM, "sim", "--top", toplevel, "--seed", str(seed), "--timescale", "1ns/1ps"]
+    if not specify:
+        cmd += ["-nospecify"]
+    if threads:
+        cmd += ["--threads", str(threads)]
+    cmd += [f"+incdir+{path}" for path in incdirs]
+    cmd += _define_args(defines, "+define+")
+    cmd += [str(path) for path in files]
+    cmd += [f"+{arg}" for arg in plusargs]
+    if Path("/usr/bin/time").is_file():
+        cmd = ["/usr/bin/time", "-f", "wall %e s, peak memory %M kB", "-o", str(build_dir / "time.txt")] + cmd
+    failed_cmd, code = _run([cmd], build_dir, dict(os.environ), log, timeout_s)
+    problems = []
+    if failed_cmd is not None:
+        problems.append(f"{TEAM_SIM} exited with {code}")
+        problems += _errors(log)
+    design_errors = _assertion_errors(log)
+    if design_errors:
+        problems.append(f"{len(design_errors)} design error or assertion lines, first ones:")
+        problems += design_errors[:5]
+    if problems:
+        raise AssertionError("\n".join(problems) + f"\n(log {log})\n{_tail(log)}")
+    return log
+
+
 def run_cocotb(toplevel, sources, test_module, test_dir, build_dir, seed=1, parameters=None,
                defines=None, testcase=None, sim=None, timeout_s=600, extra_env=None,
                random_init=True, random_module=None, specify=True, compiled=None):
