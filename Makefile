@@ -17,10 +17,10 @@ TESTS ?= dv
 VERILATOR_LINT := verilator --lint-only -Wall lint/verilator.vlt --top-module $(TOP)
 SLANG_LINT := slang --top $(TOP) --quiet
 
-.PHONY: help lint test test-slow elab coverage formal mutants synth pnr pnr-equiv pnr-report accuracy ci versions gate-sim gate-reset
+.PHONY: help lint test test-slow elab coverage formal mutants synth pnr pnr-equiv pnr-report accuracy ci versions gate-sim gate-sim-rtl gate-reset
 
 help:
-	@echo "make lint | test | test-slow | elab | ci | coverage | formal | mutants | synth | synth-ecn | equiv-ecn | pnr | pnr-equiv | pnr-report | gate-sim | gate-reset | accuracy | versions"
+	@echo "make lint | test | test-slow | elab | ci | coverage | formal | mutants | synth | synth-ecn | equiv-ecn | pnr | pnr-equiv | pnr-report | gate-sim | gate-sim-rtl | gate-reset | accuracy | versions"
 
 # Lint of the shipped build, with flops and with macro models
 lint:
@@ -192,17 +192,22 @@ GATE_RTL := $(wildcard rtl/*.sv) $(TOP_FILES)
 GATE_TIMEOUT_S ?= 14400
 
 # A release-1.0 code, a weight-3 one and a T-EMS one, each decoded in a simulation of its
-# own. GATE_JOBS runs that many side by side, at about 9 GB each.
+# own. GATE_JOBS runs that many side by side, at about 4 GB each on the netlist.
 KL_GATE_CODES ?= n192_r12 w3_n192_r12 t_n384_r56_w3
 GATE_JOBS ?= 1
+GATE_SIM_ENV = KL_BUILD_DIR=$(abspath $(BUILD)) KL_GATE_TIMEOUT_S=$(GATE_TIMEOUT_S) KL_GATE_CODES="$(KL_GATE_CODES)"
 
 $(GATE_NETLIST): $(GATE_RTL)
 	$(MAKE) synth
 
-# Short decodes on the top-level testbench (KL_GATE_FRAMES frames of each code, default 1)
+# Short decodes (KL_GATE_FRAMES frames of each code, default 1), recorded on the RTL by the
+# top-level testbench and replayed on the netlist by a plain testbench
 gate-sim: $(GATE_NETLIST)
-	KL_BUILD_DIR=$(abspath $(BUILD)) KL_GATE_TIMEOUT_S=$(GATE_TIMEOUT_S) KL_GATE_CODES="$(KL_GATE_CODES)" \
-	  $(PYTEST) -n $(GATE_JOBS) dv/gate/gate_sim.py
+	$(GATE_SIM_ENV) KL_GATE_REPLAY_ON=netlist $(PYTEST) -n $(GATE_JOBS) dv/gate/gate_sim.py
+
+# The same decodes replayed on the RTL, which tries the recording and the check without a netlist
+gate-sim-rtl:
+	$(GATE_SIM_ENV) KL_GATE_REPLAY_ON=rtl $(PYTEST) -n $(GATE_JOBS) dv/gate/gate_sim.py
 
 # Reset from X: every control output known from the release on
 gate-reset: $(GATE_NETLIST)
