@@ -33,7 +33,7 @@ INPUTS = (
 INPUT_BITS = sum(width for _, width in INPUTS)
 LINE_DIGITS = (INPUT_BITS + 3) // 4
 
-# Must not be smaller than the trace memory of the replay testbench
+# Lines that the trace memory of the replay testbench holds (MaxCycles there)
 MAX_CYCLES = 1 << 18
 
 TRACE = "inputs.hex"
