@@ -137,7 +137,7 @@ point report reads the top-level runs of both, counted from the start of
 | `make test-slow` | the 200-frame acceptance run, the 100-frame weight-3 and T-EMS acceptance runs in shards that run side by side, the throughput runs, the sixteen tests named above, the T-EMS encode and HARQ tests, the longer top-level tests, the decoder testbench's weight-3 runs, rate figures and full run with the scheduler's proof checks, and the unit testbench runs forced onto Verilator (`*_verilator`) |
 | `make synth`, `make synth-<unit>` | synthesis of the whole top or of one unit at the slow corner |
 | `make pnr PNR_UNIT=<unit>`, `make pnr-equiv`, `make pnr-report` | layout of one unit, equivalence of its routed netlist, and the table of every laid-out unit (`syn/README.rst`) |
-| `make gate-sim`, `make gate-reset` | the synthesized top in the simulator: one decode each of a release-1.0 code, a weight-3 code and a T-EMS code (`KL_GATE_CODES`, `GATE_JOBS` of them side by side), and reset from X |
+| `make gate-sim`, `make gate-sim-rtl`, `make gate-reset` | the synthesized top in the simulator: one decode each of a release-1.0 code, a weight-3 code and a T-EMS code (`KL_GATE_CODES`, `GATE_JOBS` of them side by side), recorded on the RTL by the top-level test and replayed on the netlist (or on the RTL) by a plain testbench, with the writes checked against the model, and reset from X |
 | `make accuracy` | the accuracy and HARQ studies on the model |
 
 The CPU time of `.ci/run`, user and system time of every child, was measured
@@ -151,11 +151,11 @@ before the smaller extra column and the new test split.
 | Make target | CPU time, 2 cores | Wall time, 2 cores | CPU time before, 8 cores | What it ran |
 |---|---|---|---|---|
 | `make lint`, `make elab` and the package install | about 6 min, not measured alone | about 3 min | about 6 min | four lint runs, one elaboration, pip with an empty cache |
-| `make test` | 47.5 min at most (23 min 46 s on 2 cores) | 23 min 46 s | 89.9 min | 405 tests on the simulator, the top level in its compiled mode |
-| `make coverage` | 31.6 min at most (15 min 49 s on 2 cores), with the Verilator build of the top | 15 min 49 s | 79.5 min | 11 tests on Verilator, the report and the cover points |
-| `make formal` | 40.8 min | about 21 min | 49.6 min | 34 proofs |
-| `make mutants` | 7.2 min, 2.5 of it on the clean RTL | about 4 min | 40.8 min | 47 rows |
-| `.ci/run` in all | 126.0 min (7,391 s user, 168 s system) | 67 min 11 s, exit 0 | 265.5 min | the rows above |
+| `make test` | 43.2 min at most (21 min 34 s on 2 cores) | 21 min 34 s | 89.9 min | 406 tests on the simulator, the top level in its compiled mode |
+| `make coverage` | 31.4 min at most (15 min 43 s on 2 cores), with the Verilator build of the top | 15 min 43 s | 79.5 min | 11 tests on Verilator, the report and the cover points |
+| `make formal` | 53.5 min | about 25 min | 49.6 min | 35 proofs, five of them deeper than before and one new cover job |
+| `make mutants` | 7.2 min, 2.4 of it on the clean RTL | about 4 min | 40.8 min | 47 rows |
+| `.ci/run` in all | 129.7 min (7,625 s user, 155 s system) | 70 min 55 s, exit 0 | 265.5 min | the rows above |
 
 This is over the aim of about 100 CPU minutes (Known issues).
 
@@ -165,10 +165,11 @@ The tools that run each step and their versions are listed in
 ## Measured results
 
 Each figure was measured by the make target named beside it, on the RTL of
-this release unless the row says otherwise. The four decoder core rows were
-measured again on it, with the same figures as before the shared pricing
-lanes and the pass scheduler's timing change. The targets are the requirements'
-figures.
+this release unless the row says otherwise. The decoder core rows and some
+top-level rows were measured before the last change of the simulation checks
+(Known issues), which leaves the logic as it was, and the whole top
+synthesized again after it gave the same netlist figures. The targets are the
+requirements' figures.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -183,9 +184,9 @@ figures.
 | Top level, the same stream of w3_n192_r12 and of w3_c1 | none given | 2,959.8 and 7,896.4 cycles per frame (CNP input floors 2,880 and 6,336) | `make test-slow` (top-level `Weight3ThroughputTest`) |
 | Top level, T-EMS streams at 6 iterations, 200-cycle read latency | none given | t_n384_r56_w3 8,263.6, t_n384_rw22 8,390.2 and t_n192_r12 3,080.2 cycles per frame, n192_r12 and t_n384_r56_w3 alternating 7,167.8 per frame (about 14,300 per pair) | `make test-slow` (top-level `TemsThroughputTest`) |
 | Encoder, request to last codeword beat | none given | 84 cycles for w3_n192_r12, 147 for w3_c1 (66 entries), against 129 for the 48-entry n384_r56 | `make test` (kl_enc `encode_cycles`) |
-| Acceptance, 200 frames across the four test codes and four Eb/N0 points each | output bits, iteration counts and syndrome weights equal to the model's | all 200 equal, on the RTL before the shared pricing lanes and the pass scheduler's timing change (not run again after them, because it takes over two hours); the mixed traffic run (301 jobs) equal on this RTL, the long histogram traffic run passed on the earlier RTL | `make test-slow` (top-level `AcceptanceTest`, `MixedTrafficLongTest`, `HistTrafficLongTest`) |
-| Acceptance of weight-3 codes, 100 frames over w3_n192_r12 and w3_c1 at several Eb/N0 points | output bits, iteration counts and syndrome weights equal to the model's | all 100 equal (39 OK, 61 DECODE_FAIL), in five shards, on the RTL before the shared pricing lanes and the pass scheduler's timing change | `make test-slow` (top-level `Weight3AcceptanceTest`) |
-| Acceptance of T-EMS codes, 100 frames over the T-EMS test codes at several Eb/N0 points | output bits, iteration counts and syndrome weights equal to the model's | all 100 equal (43 OK, 57 DECODE_FAIL), in 11 shards that ran side by side in 33 minutes | `make test-slow` (top-level `TemsAcceptanceTest`) |
+| Acceptance, 200 frames across the four test codes and four Eb/N0 points each | output bits, iteration counts and syndrome weights equal to the model's | all 200 equal (94 OK, 106 DECODE_FAIL) on the final RTL, in nine shards that ran side by side in 48 minutes; the mixed traffic run (301 jobs) and the long histogram traffic run (123 jobs) equal on the final RTL | `make test-slow` (top-level `AcceptanceTest`, `MixedTrafficLongTest`, `HistTrafficLongTest`) |
+| Acceptance of weight-3 codes, 100 frames over w3_n192_r12 and w3_c1 at several Eb/N0 points | output bits, iteration counts and syndrome weights equal to the model's | all 100 equal (39 OK, 61 DECODE_FAIL), in five shards, on the final RTL | `make test-slow` (top-level `Weight3AcceptanceTest`) |
+| Acceptance of T-EMS codes, 100 frames over the T-EMS test codes at several Eb/N0 points | output bits, iteration counts and syndrome weights equal to the model's | all 100 equal (43 OK, 57 DECODE_FAIL), in 11 shards that ran side by side in 33 minutes, on the RTL before the last change of the simulation checks | `make test-slow` (top-level `TemsAcceptanceTest`) |
 | Fixed-point model against the float FFT-domain sum-product, n192_r12, FER 1e-2, 2,000 frames a point, 30 iterations | within 0.25 dB | 0.148 dB (1.898 against 1.750 dB, offset 3), from a run before the weight-3 change, whose model gives release-1.0 codes the same decisions (model test of the recorded release-1.0 results) | `make accuracy` |
 | The same gap on w3_n192_r12, 2,000 frames a point, 30 iterations | none given | 0.614 dB at offset 3 (2.357 against 1.743 dB), 0.292 dB at offset 1, 0.378 dB at offset 2 | `make accuracy ACCURACY_ARGS="--frames 1 --ebn0 2.0 --offsets 3 --w3-frames 2000 --w3-ebn0 1.5:2.75:0.25 --w3-offsets 1,2,3"` (the release code cut to one frame, which the script cannot skip) |
 | T-EMS model against the float FFT-domain sum-product, FER 1e-2, 2,000 frames a point, 30 iterations, at the best offset of a 250-frame scan of offsets 1 to 4 | none given | t_n384_r56_w3 0.177 dB (3.604 against 3.427 dB, offset 1); the punctured and shortened t_n384_r56_ps 0.877 dB (3.778 against 2.901 dB, offset 1) | `make accuracy ACCURACY_ARGS="--parts tems --tems-codes t_n384_r56_w3,t_n384_r56_ps --tems-frames 2000 --tems-offsets 1 --tems-ebn0 t_n384_r56_w3=3.5,3.75 --tems-reference-ebn0 t_n384_r56_w3=3.25,3.5,3.75 --tems-ebn0 t_n384_r56_ps=3.75,4.0 --tems-reference-ebn0 t_n384_r56_ps=2.75,3.0,3.25"` |
@@ -193,30 +194,44 @@ figures.
 | HARQ, n192_r12, 300 model frames at 1.5 dB per version | combined at least as good as either version | 300 combined, 209 and 215 alone, from a run before the weight-3 change (release-1.0 decisions unchanged, as above) | `make accuracy` |
 | Line and branch coverage of `rtl/`, the tests that `make ci` runs on Verilator, merged | 90 % each | 94.7 % of lines (4,740 of 5,004), 93.2 % of branches (4,930 of 5,288), no exclusions, with the T-EMS files in (under `make ci`, where five top-level tests and four unit runs are on Verilator) | `make coverage` in `make ci` (the 2-core `.ci/run` below) |
 | Top-level cover points of `doc/test_plan.rst` | every point hit | 70 of 70 (38 of release 1.0, 21 of the histograms, 4 of weight-3 codes, 7 of T-EMS) in the 38 top-level runs of `make ci` | `make coverage` in `make ci` (the 2-core `.ci/run` below) |
-| Proofs (formal/README.rst) | every job decided | 34 of 34 pass, among them the T-EMS minima table (cost order and three different edges after every write, full size), the engine's sequencer, the shared ports of the reservation, the T-EMS output times, EMS and T-EMS rows mixed on the CNP's output port (by induction at weights 3 and 4 and a lead of 1 cycle) and the T-EMS sequencer behind the reservation with EMS rows between (weights 3 to 6, lead of 32), and the pass scheduler with T-EMS rows at 270 cycles | `make formal` in `make ci` (the 2-core `.ci/run` below) |
+| Proofs (formal/README.rst) | every job decided | 35 of 35 pass (3,207 process seconds), among them the T-EMS minima table (cost order and three different edges after every write, full size), the engine's sequencer, the shared ports of the reservation, the T-EMS output times, EMS and T-EMS rows mixed on the CNP's output port (by induction at weights 3 and 4 and a lead of 1 cycle) and the T-EMS sequencer behind the reservation with EMS rows between (weights 3 to 6, lead of 32), the pass scheduler with T-EMS rows at 270 cycles, and the CNP scheduler's ECN units each started twice within 87 cycles (`kl_cnp_sched_reach`). Every job's checks are counted after its read | `make formal` in `make ci` (the 2-core `.ci/run` below) |
 | Mutants, 47 deliberate one-line test bugs | every row killed or proved equivalent, at most two waived | 36 killed, 11 proved equivalent with eqy from reset, none waived; 12 rows drawn from the T-EMS engine files and the CNP reservation (8 killed by the kl_cnp T-EMS testbench, 4 equivalent); M37 left the table, because its line is gone since the pass scheduler's timing change | `make mutants` (proofs by `python3 dv/mutants/equiv.py MNN`) |
 | Whole top, worst setup slack at the slow corner, ideal clock | 0 ps or more | +14.5 ps in kl_ratematch, no endpoint below zero (2,519,653 cells, 538,529 registers, 630 macros, 443,447.5 um²): against the weight-3 release 104.1 % more cells, 93.1 % more registers and 74.6 % more area, almost all of it in the 16 T-EMS engines. The changed units' least margins are the CNP +96.7 ps (a pricing lane of the extra column), kl_layer +156.4, kl_jobq +294.8 and kl_regs +370.5 ps. The first run on this RTL missed by 40.3 ps in the pass scheduler, which was fixed in the RTL | `make synth` |
 | T-EMS units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | kl_tems (one lane's engine) +168.2 ps (82,058 cells, 16,137 registers, 11,714 um², against 97,357 cells, 17,488 registers and 13,436 um² before the shared pricing lanes); kl_tems_sched +1,081.9 ps (654 cells, 148 registers); of the units changed for T-EMS: kl_cnp_sched +441 ps (3,225 cells), kl_layer_sched +243.6 ps after its timing change, kl_layer_back +353.3, kl_layer_front +387.1, kl_layer_jobs +310.0, kl_regs +403.5, kl_jobq +283.9 ps | `make synth-tems`, `make synth-<unit>` |
 | Units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | On the weight-3 release, every unit met. Of the units changed for weight-3 codes: kl_layer_sched +210, kl_layer_back +330, kl_layer_front +419, kl_regs +514, kl_vnu_msg +939.1, kl_vnu_dec +1,029.0 and kl_enc +226.6 ps; the unchanged units as in release 1.0 (kl_dma +36.0 ps the least) | `make synth-<unit>` (run by `make pnr`) |
-| Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units, and the T-EMS engine and its sequencer | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | 18 of 23 units laid out on this RTL in one build folder, each with every net routed, no DRC violation, delays on every port and no negative slack: kl_tems (91,393 routed cells, 12,351.7 um², setup +548.4 ps at WC, hold +14.1 ps at BC), kl_tems_sched, kl_cnp_sched, kl_cnp_proc, kl_regs (with a 5 um macro halo), kl_jobq, kl_layer_sched, kl_layer_jobs, kl_layer_out, kl_layer_syn, kl_layer_mem, kl_ecn, kl_perm, kl_intrinsic, kl_enc, kl_unload, kl_dma and kl_hist; least margins +245.2 ps setup at WC (kl_layer_jobs) and +4.2 ps hold at BC (kl_dma). kl_ratematch failed its one attempt with 23 DRC violations, and kl_vnu_msg, kl_vnu_dec, kl_layer_front and kl_layer_back were not laid out (Known issues) | `make pnr PNR_UNIT=<unit>`, `make pnr-report` (exit 0 over the 18, exit 1 over all 23) |
-| Routed netlists against their RTL | equivalent | the 18 units laid out on this RTL all equivalent | `make pnr-equiv PNR_UNIT=<unit>`, `make pnr-report` |
-| Synthesized top in the simulator: one decode each of n192_r12, w3_n192_r12 and t_n384_r56_w3, and reset from X | decodes equal to the model, every control output known after reset | reset from X passed on the netlist of this RTL (11 control outputs known for 48 cycles after reset, 43 s, 3.5 GB). The decodes were not run, because the netlist is twice the weight-3 one and one decode would need about 20 GB by the reset run's memory | `make gate-reset`, `make gate-sim` |
-| `.ci/run` on a clean clone with an empty HOME | about an hour on 2 cores, under about 100 CPU minutes | exit 0 in 67 min 11 s on two cores (`taskset -c 0,1`, `nproc` 2), 126.0 CPU minutes (user and system of every child), against 265.5 on 8 cores before this release. The CPU aim is missed (Known issues) | `.ci/run` |
+| Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units, and the T-EMS engine and its sequencer | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | all 23 units laid out on the final RTL and read by `make pnr-report` in one build folder. 22 meet every target, among them kl_tems (91,393 routed cells, 12,351.7 um², setup +548.4 ps at WC, hold +14.1 ps at BC) and the four units not laid out since the weight-3 release (kl_vnu_msg, kl_vnu_dec, kl_layer_front, kl_layer_back); least margins +245.2 ps setup at WC (kl_layer_jobs) and +4.2 ps hold at BC (kl_dma) among them. kl_ratematch misses with 3 DRC violations at one macro pin after its second layout (+682.4 ps setup at WC, +2.0 ps hold at BC), so `make pnr-report` exits 2 over the 23 and 0 over the other 22 (Known issues) | `make pnr PNR_UNIT=<unit>`, `make pnr-report` |
+| Routed netlists against their RTL | equivalent | all 23 equivalent, kl_ratematch's included | `make pnr-equiv PNR_UNIT=<unit>`, `make pnr-report` |
+| Synthesized top in the simulator: one decode each of n192_r12, w3_n192_r12 and t_n384_r56_w3, and reset from X | decodes equal to the model, every control output known after reset | all three decodes equal to the model on the netlist of the final RTL (completion records and output bytes, 2,462, 2,619 and 7,827 cycles, 32 to 83 s and 3.8 GB each), replayed from a recording of the top-level test on the RTL by a plain testbench, because under cocotb the simulator needs about 22 GB for this netlist; reset from X passed on the same netlist (11 control outputs known for 48 cycles after reset) | `make gate-sim`, `make gate-reset` |
+| `.ci/run` on a clean clone with an empty HOME | about an hour on 2 cores, under about 100 CPU minutes | exit 0 in 70 min 55 s on two cores (`taskset -c 0,1`, `nproc` 2), 129.7 CPU minutes (user and system of every child), against 265.5 on 8 cores before the T-EMS trims. The CPU aim is missed (Known issues) | `.ci/run` |
 
 ## Known issues
 
+- kl_ratematch misses its layout targets with 3 DRC violations (one
+  end-of-line and two spacing violations on M4), all at the `wdata_in[53]`
+  pin of one staging tile (`make pnr PNR_UNIT=ratematch`). Its first layout
+  on this RTL, at 45 % and a 5 um macro halo, left 23, and the second, at
+  35 % and 10 um, left these 3, so the miss is recorded with that figure. The
+  router put that pin's via 12 nm inside the tile, next to the tile's own
+  supply rail, where the free track outside the pin would have been clean. A
+  routing blockage on M5 over each macro's pin edge in the macro hook should
+  cure it, but the hook is an input of every unit with macros, which would
+  all have to be laid out again. Every other figure of the layout meets its
+  target and its routed netlist is equivalent (syn/README.rst). `make
+  pnr-report` over all 23 units exits 2 because of it.
 - The whole top meets 450 MHz at the slow corner with +14.5 ps to spare
-  (`make synth`). kl_ratematch failed its one layout on this RTL with 23 DRC violations (M4 shorts and end-of-line) at its staging
-  tiles, and kl_vnu_msg, kl_vnu_dec, kl_layer_front and kl_layer_back were not
-  laid out again for lack of time. kl_ratematch, kl_vnu_msg and kl_vnu_dec
-  changed only through kl_pkg, while kl_layer_back and the layer package
-  changed for T-EMS and meet the clock synthesized alone (Measured results).
-  Each of the five was laid out clean on the weight-3 release
-  (syn/README.rst). So `make pnr-report` over all 23 units exits 1.
-- `make gate-sim` was not run on this RTL. The netlist with the 16 T-EMS
-  engines is about twice the weight-3 one, its reset run took 3.5 GB, and one
-  decode would need about 20 GB by that scaling, close to the machine's 24 GB.
-  `make gate-reset` passed on the same netlist.
+  (`make synth`).
+- kl_tems routes clean, but its global routing ended with 27 tracks of
+  overflow, the only unit with any, so a change to the engine may turn into
+  DRC violations there first.
+- `make gate-sim` no longer drives the netlist from cocotb. Loaded with
+  cocotb's VPI library, the simulator runs a netlist of this size in a slow
+  mode that needs about 22 GB, so cocotb records the decode on the RTL and a
+  plain testbench replays the recorded inputs on the netlist, cycle by cycle.
+  The replay is open loop and holds only while the netlist makes every
+  handshake in the same cycle as the RTL, which a correct netlist does. Only
+  the writes of the AXI manager port are checked against the model, not the
+  register port's read data or `irq`, and the default frames at 5 dB decode
+  in one or two iterations (tools/README.rst).
 - The T-EMS engine holds about 16,100 registers and 82,000 cells a lane
   (`make synth-tems`), about 258,000 registers over the 16 lanes, where the
   plan estimated about 10 kbit a lane. In the extra column, the column states
@@ -229,21 +244,22 @@ figures.
   it, which took about 11 % off such a run, and the rest of the cost is in the
   minima table and the output set, which were not measured alone. Verilator's
   C++ of the top is 131 MB against 150 before the shared pricing lanes.
-- Not every run of `make test-slow` was made on this RTL. These passed on
-  it: the T-EMS acceptance, encode, HARQ and throughput runs,
-  `ThroughputTest`, `Weight3ThroughputTest`, `MixedTrafficTest`,
-  `MixedTrafficLongTest`, the shorter release tests, the decoder rate
-  testbench, `test_kl_decoder_w3`,
-  `test_kl_decoder_macros`, and the Verilator runs of twelve unit testbenches
-  and of kl_cnp's EMS testbench. These passed only on the RTL before the
-  shared pricing lanes and the pass scheduler's timing change: the 200-frame
-  `AcceptanceTest` (over two hours), `HistTrafficLongTest`, the weight-3
-  acceptance run, and the fifteen other tests that left `make ci` in this
-  release (they passed in `make test` there). `test_kl_decoder_tems_long`
-  passed with the shared pricing lanes, before the scheduler's change. The
-  Verilator runs of the
-  kl_decoder testbench and `test_kl_cnp_tems_long` and
-  `test_kl_cnp_tems_lead33` were not run on this RTL.
+- Not every run of `make test-slow` was made on the final RTL. These passed
+  on it: the 200-frame `AcceptanceTest` (nine shards), the weight-3
+  acceptance (five shards), `HistTrafficLongTest`, `MixedTrafficLongTest`,
+  `ThroughputTest` (2,383.8 cycles per frame), `Weight3ThroughputTest` on
+  w3_n192_r12 (2,959.8), `TemsThroughputTest` on t_n192_r12 (3,080.2), the
+  T-EMS encode, HARQ and reset tests, every top-level test that left `make
+  ci`, `test_kl_cnp_tems_long`, `test_kl_cnp_tems_lead33`, the kl_cnp
+  Verilator runs of both kinds, `test_kl_decoder_tems`,
+  `test_kl_decoder_tems_long`, and kl_decoder's three Verilator runs. These
+  ran only on the RTL before the last change of the simulation checks, which
+  leaves the logic as it was: the T-EMS acceptance, the other three T-EMS
+  throughput streams and w3_c1's, the decoder rate testbench,
+  `test_kl_decoder_macros`, `test_kl_decoder_w3`, the twelve other unit
+  Verilator runs and the slow model tests. `test_kl_decoder_w3_verilator`
+  took 2,895 s against its limit of 3,000 s on a loaded machine, so it can
+  fail on time alone.
 - Output times of EMS and T-EMS rows mixed in the CNP are proved by
   induction at weights 3 and 4 of either kind and a lead of 1 cycle only
   (`kl_cnp_mix_out`). The proof names each EMS row by its row store, which at
@@ -257,19 +273,25 @@ figures.
   against the model in simulation, and the shared pricing lanes were also
   compared with the earlier lanes on 3,000 random rows in a throw-away
   testbench, with no difference.
-- `make formal` takes about 41 CPU minutes (2,450 process seconds in all),
-  more than its share of CI's aim. kl_cnp_sched_out takes about 400 seconds
-  and kl_layer_sched_tems about 290. Their limits are 15 and 10 minutes, and
-  kl_layer_sched_w3 (about 190 seconds) got 10 minutes instead of 5, because a
-  shorter run would miss a known fault at cycle 230. No depth or size was cut.
-  Every job ends within half its limit on a core of its own, but on a machine
-  loaded by other work a job of more than a minute can still reach its limit
+- `make formal` takes about 53 CPU minutes (3,207 process seconds in all),
+  more than its share of CI's aim, because five bounded jobs were deepened
+  and a cover job was added. kl_dma_wr_streams at 12 cycles takes about 560
+  seconds and has a limit of 25 minutes, kl_cnp_sched_out about 400 seconds
+  (15 minutes), kl_layer_sched_tems about 290 (10 minutes), and
+  kl_layer_sched_w3 about 190 (10 minutes, because a shorter run would miss a
+  known fault at cycle 230). No depth or size was cut. On a machine loaded by
+  other work a job of more than a minute can still reach its limit
   (formal/README.rst).
-- A property written as an `if` inside a procedural `for` loop was not
-  enforced after the proof tool's SystemVerilog reader, although the same
-  property as a generate loop was. The new mixed-kind property module uses
-  generate loops. The older property modules were not checked for that
-  style, so some may check less in the proofs than they say.
+- Every proof job's checks were counted after its read and compared with the
+  checks written in its sources, and none was missing. An earlier property
+  written as an `if` inside a procedural `for` loop had seemed not to be
+  enforced, but small modules of that style were enforced, and the cause was
+  not found. Jobs whose count was not yet checked in the job itself
+  (the DMA reach jobs, the kl_jobq jobs and the rate matcher's fetch job) now
+  fail when the reader keeps fewer checks than written.
+- The RTL's own assertions are simulation checks. The proofs read the RTL
+  with SYNTHESIS defined and skip them, and state their properties in the
+  property modules instead.
 - T-EMS loses 0.877 dB to the float reference on the punctured and
   shortened t_n384_r56_ps, against 0.177 dB on t_n384_r56_w3 (`make
   accuracy`). The model equals a brute-force reading of the specification,
@@ -301,20 +323,50 @@ figures.
   same tree. The input latency is the slow corner's, so input hold at the
   fast corner is also checked with more latency than the chip would have
   (syn/README.rst).
-- Proofs are bounded for kl_jobq (8, 11 and 15 cycles, one whole decode job at
+- Proofs are bounded for kl_jobq (8, 12 and 16 cycles, one whole decode job at
   the smallest size, with the descriptor fetch cut off, so the FLUSH timing and
   the held flush range after a read error are checked in the simulator only),
-  the kl_dma streams at full size (10 cycles), the kl_unload streams and one
-  soft-buffer job. The order of two requests of each of two DMA clients is
-  proved on a reduced build only (17 cycles for reads, 16 and 19 for writes),
-  with a memory that answers within a cycle and write clients that offer data
-  and take responses at once, and wr_w_stable is proved to 10 cycles only. The
-  CNP scheduler's output proof holds by induction for rows of weight 3 to 12
-  at the proof build's lead of 2 cycles, and the leads of 32 and 33 are checked
-  in the simulator. Its input and ECN-unit checks are bounded at 55 cycles with
-  rows of weight 3. The histogram proof holds by induction on a build of two
-  codes and 3-bit counters, and the full build is checked in the simulator
+  the kl_dma streams at full size (11 cycles for reads, 12 for writes), the
+  kl_unload streams and one soft-buffer job. The order of two requests of each
+  of two DMA clients is proved on a reduced build only (17 cycles for reads, 16
+  and 19 for writes), with a memory that answers within a cycle and write
+  clients that offer data and take responses at once, and wr_w_stable is
+  proved to 10 cycles only. The CNP scheduler's output proof holds by
+  induction for rows of weight 3 to 12 at the proof build's lead of 2 cycles,
+  and the leads of 32 and 33 are checked in the simulator. Its input and
+  ECN-unit checks are bounded at 87 cycles with rows of weight 3 and 4, where
+  a cover job (`kl_cnp_sched_reach`) shows a second start of each ECN unit.
+  The histogram proof holds by induction on a build of two codes and 3-bit
+  counters, and the full build is checked in the simulator
   (formal/README.rst).
+- A bounded job of N cycles checks cycles 0 to N - 2, because a clocked check
+  is reported a cycle after the one it samples. Five jobs were shorter than
+  what their notes claimed (the two DMA stream jobs, kl_jobq_slots,
+  kl_jobq_life, and kl_cnp_sched, in which no ECN unit started twice), and
+  each was deepened until a copy with the claimed check made false failed.
+  kl_dma_wr_order_aw (16 cycles) may be one cycle short of its last write
+  beat, and kl_unload_streams, kl_jobq, the pass scheduler jobs and the
+  soft-buffer writes job were not checked against this delay.
+- Findings of a reading of the T-EMS RTL that were left for a later change:
+  the engine's input register set (kl_tems_min's `z_edge_q`, `z_q` and
+  `beta_q`) has no check that it is not written while the extra column still
+  takes it, and the proofs of the sequencer use the same span tables as the
+  RTL, so they show that the tabled spans stay apart, not that the registers
+  are used only inside them. `OUT_STAGES` of the T-EMS package is counted by
+  hand and includes the latency of kl_vnu_sort4 and kl_vnu_top16, so a change
+  there shows only in simulation. A few registers of the extra column and its
+  lanes (`scan_eta1_q`, `price_low_q`, the lanes' choice registers) have no
+  reset and are safe only because a row's scan loads them before use, which
+  was traced by hand. kl_cnp_sched.sv holds about 600 lines of logic, at the
+  limit where a module should be split.
+- kl_pkg.sv, kl_jobq.sv and kl_regs_commit.sv are not as the formatter
+  writes them. They were left, because the package is an input of every
+  layout.
+- The mutant draw maps lines of kl_cnp_rsv, kl_cnp_sched and kl_cnp to the
+  EMS testbench of kl_cnp, so a T-EMS line drawn from those files gets a test
+  that drives no T-EMS row (M44 and M46 are proved equivalent). The digest of
+  an equivalence proof covers the RTL and the proof's settings, not the
+  versions of the proof tools.
 - M15's equivalence proof compares the rate matcher's fetched status only
   while its valid is high, which is how the soft buffer reads it.
 - Histogram events wait while a clear pass runs (256 cycles after a clear of
@@ -354,21 +406,18 @@ figures.
   (w3_c1 7,792 cycles per frame against 6,336 in the decoder testbench),
   because the waits between a VN's three layers are not hidden behind the
   other decoder slot. No target is set for them.
-- `.ci/run` takes 126 CPU minutes and 67 minutes of wall time on two cores
-  (Building and testing), against an aim of about 100 CPU minutes. This is
-  the second attempt at the aim, after the trims of the earlier T-EMS landing,
-  so the miss is recorded with its best figure. It came down from 265.5 CPU
-  minutes through the simulator's compiled mode for the top level, five
-  top-level tests on Verilator instead of fourteen, sixteen longer tests moved
-  to `make test-slow`, the smaller extra column, and recorded digests of the
-  equivalence proofs. No test, proof or mutant row was dropped. What is left
-  is mostly `make formal` (41 minutes, no proof cut), the Verilator build of
-  the top (about 19 minutes) and the decoder and top-level runs of `make
-  test`. The 2-core run had the other six cores busy with other work.
-- The layouts have thin hold margins: kl_dma +4.2 ps at BC and kl_perm
-  +8.6 ps at WC (+16.0 ps on the weight-3 release), and on the weight-3
-  release kl_vnu_msg +7.3 ps and kl_vnu_dec +7.9 ps at BC, which were not
-  laid out again (syn/README.rst).
+- `.ci/run` takes 129.7 CPU minutes and 71 minutes of wall time on two
+  cores (Building and testing), against an aim of about 100 CPU minutes. The
+  miss was recorded with its best figure (126.0) after the second attempt,
+  and the deeper proofs of this change added about 13 CPU minutes to `make
+  formal`, partly offset by a shorter `make test`. No test, proof or mutant
+  row was dropped. What is left is mostly `make formal` (53 minutes), the
+  Verilator build of the top (about 19 minutes) and the decoder and top-level
+  runs of `make test`. The 2-core run had the other six cores busy with
+  other work.
+- The layouts have thin hold margins at BC: kl_ratematch +2.0 ps, kl_dma
+  +4.2 ps, kl_vnu_dec +7.8 ps and kl_vnu_msg +7.9 ps, and kl_perm +8.6 ps at
+  WC (syn/README.rst).
 - Verilator 5.052 computes `128'(word >> n)` wrongly when `word` is a packed
   two-dimensional array. kl_ratematch_rx uses a flat vector to avoid it.
 - The top level runs streams of one code 32 to 128 cycles per frame behind
