@@ -295,6 +295,16 @@ def read_results(results):
     return passed, failed
 
 
+def _raise_problems(problems, log):
+    """Raises AssertionError with the run's problems and the design's error lines, if any."""
+    design_errors = _assertion_errors(log)
+    if design_errors:
+        problems.append(f"{len(design_errors)} design error or assertion lines, first ones:")
+        problems += design_errors[:5]
+    if problems:
+        raise AssertionError("\n".join(problems) + f"\n(log {log})\n{_tail(log)}")
+
+
 def run_plain(toplevel, sources, build_dir, plusargs=(), seed=1, timeout_s=600, specify=True, threads=None):
     """Compile and run a plain SystemVerilog testbench on Poppy (poppy sim), from X and without VPI.
 
@@ -324,12 +334,7 @@ def run_plain(toplevel, sources, build_dir, plusargs=(), seed=1, timeout_s=600, 
     if failed_cmd is not None:
         problems.append(f"{TEAM_SIM} exited with {code}")
         problems += _errors(log)
-    design_errors = _assertion_errors(log)
-    if design_errors:
-        problems.append(f"{len(design_errors)} design error or assertion lines, first ones:")
-        problems += design_errors[:5]
-    if problems:
-        raise AssertionError("\n".join(problems) + f"\n(log {log})\n{_tail(log)}")
+    _raise_problems(problems, log)
     return log
 
 
@@ -403,10 +408,5 @@ def run_cocotb(toplevel, sources, test_module, test_dir, build_dir, seed=1, para
         problems.append("no test ran")
     if name == "verilator" and passed and not (build_dir / "coverage.dat").is_file():
         problems.append("the Verilator run wrote no coverage.dat")
-    design_errors = _assertion_errors(log)
-    if design_errors:
-        problems.append(f"{len(design_errors)} design error or assertion lines, first ones:")
-        problems += design_errors[:5]
-    if problems:
-        raise AssertionError("\n".join(problems) + f"\n(log {log})\n{_tail(log)}")
+    _raise_problems(problems, log)
     return passed
