@@ -67,8 +67,8 @@ def expected_results(test):
 class GateDecodeTest(KlBaseTest):
     """Noisy frames of each code on ring 0, checked against the model as in the RTL runs."""
 
-    # The netlist simulates one or two cycles a second, so only ring 0 is set up, the
-    # register port sees no back-pressure and completions are polled more often.
+    # The recording is replayed on the netlist, so only ring 0 is set up, the register port
+    # sees no back-pressure and completions are polled more often, to keep the trace short.
     drain_cycles = 40
     backpressure = 0.0
     code_names = tuple(CODES)
