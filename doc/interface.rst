@@ -88,7 +88,7 @@ what was written unless a note says otherwise.
 =========  ===============  ====  =======================  ===================================================
 Offset     Name             Type  Reset                    Fields
 =========  ===============  ====  =======================  ===================================================
-0x000      ID               RO    0x4B4C0103               [31:16] 0x4B4C, [15:8] major 1, [7:0] minor 3
+0x000      ID               RO    0x4B4C0104               [31:16] 0x4B4C, [15:8] major 1, [7:0] minor 4
 0x004      STATUS           RO    0x00000003               [0] IDLE, [1] HIST_BUSY
 0x008      DEF_ITER         RW    10                       [4:0] default iteration limit
 0x00C      CNP_OFFSET       RW    see below                [7:0] offset of the missing cost
@@ -108,7 +108,8 @@ Offset     Name             Type  Reset                    Fields
 0x04C      CODE_K0_01       RW    0                        [11:0] k0[0], [27:16] k0[1]
 0x050      CODE_K0_23       RW    0                        [11:0] k0[2], [27:16] k0[3]
 0x054      CODE_CTRL        WO    --                       [0] COMMIT, [1] INVALIDATE
-0x058      CODE_STATUS      RO    0                        [0] VALID, [1] BUSY, [7:4] REASON
+0x058      CODE_STATUS      RO    0                        [0] VALID, [1] BUSY, [7:4] REASON,
+                                                           [11:8] ALIGNED
 0x05C      CODE_COUNT       RW    0                        [6:0] number of base entries, 0 for 2 nb
 0x060      CODE_CNP         RW    0                        [0] KIND, [8] OFFSET_EN, [23:16] OFFSET
 0x100+4e   CODE_ENTRY[e]    RW    0                        [3:0] row, [12:8] column, [21:16] shift,
@@ -262,6 +263,12 @@ Reason  Name           Refused when
 11      CHECK_NODE     CODE_CNP.KIND is 0 (EMS) and a row weight is above 12
 ======  =============  =========================================================
 
+CODE_STATUS.ALIGNED has bit r set when the code is valid and k0[r] is a
+multiple of 6, so that redundancy version r carries whole symbols and can be
+used by a symbol-cost decode (section "Symbol costs"). The commit works it out
+for each RV along with its check, and every bit reads 0 while the code is not
+valid.
+
 Note that a parity column of weight 1 or 3 is refused with PARITY, not
 COLUMN_WEIGHT, and an empty information column with COLUMN_WEIGHT. A row of
 weight 13 to 24 in an EMS code is refused with CHECK_NODE, where release 1.0
@@ -323,8 +330,9 @@ BAD_DESC, BAD_CODE, DESC_ERR, READ_ERR, WRITE_ERR, ABORTED or FLUSHED are not
 counted. An error on the record's own write does not remove the count.
 
 Each event has a kind. It is a combined decode when its load added the LLRs
-onto a valid HARQ slot, and a first transmission when the load copied them into
-the slot. The kind is what the load did, not what the descriptor asked for, so
+onto a valid HARQ slot, and a first transmission otherwise: when the load
+copied them into the slot, and for every symbol-cost decode (OP 2), which uses
+no slot. The kind is what the load did, not what the descriptor asked for, so
 a COMBINE whose slot had been invalidated (by a NEW that failed, by
 SLOT_INVALIDATE or by reset) counts as a first transmission. The event is
 counted when HIST_CTRL.ENABLE is 1 and FILTER accepts its kind, both as they
@@ -374,24 +382,30 @@ A descriptor is 32 bytes, little-endian.
 Bytes    Bits    Field
 =======  ======  =============================================================
 0-3      15:0    TAG, returned in the completion record
-0-3      17:16   OP: 0 decode, 1 encode
+0-3      17:16   OP: 0 decode, 1 encode, 2 decode from symbol costs
 0-3      21:18   CODE: code-table index
 0-3      23:22   RV: redundancy version
-0-3      28:24   SLOT: HARQ slot (decode)
-0-3      29      COMBINE: 0 NEW, 1 COMBINE (decode)
+0-3      28:24   SLOT: HARQ slot (OP 0)
+0-3      29      COMBINE: 0 NEW, 1 COMBINE (OP 0), must be 0 for OP 2
 4-7      4:0     ITER: iteration limit 1 to 30, 0 uses DEF_ITER (decode)
-4-7      31:16   E: number of rate-matched bits, 1 to 9,216
+4-7      31:16   E: number of rate-matched bits, 1 to 9,216 (OP 0 and 1), or
+                 of received symbols, 1 to 1,536 (OP 2)
 8-15     63:0    IN_ADDR: input byte address
 16-23    63:0    OUT_ADDR: output byte address
 24-31    --      reserved
 =======  ======  =============================================================
 
-Reserved fields are ignored. A descriptor with OP above 1, ITER above 30, or
-E of 0 or above 9,216 completes at once with BAD_DESC, and one whose code is
-not valid completes with BAD_CODE. Neither reads any data.
+Reserved fields are ignored. A descriptor with OP 3, ITER above 30, or E of 0
+or above 9,216 completes at once with BAD_DESC. So does a descriptor with OP 2
+and COMBINE 1, E above 1,536, or an RV whose k0 is not a multiple of 6
+(CODE_STATUS.ALIGNED). One whose code is not valid completes with BAD_CODE,
+which takes precedence over the RV check of OP 2 because that check needs a
+valid code. Neither reads any data. SLOT is ignored for OP 2.
 
 A decode job reads E bytes of LLRs at IN_ADDR and writes
-``ceil(6 (K - S) / 8)`` bytes of information bits at OUT_ADDR. An encode job
+``ceil(6 (K - S) / 8)`` bytes of information bits at OUT_ADDR. A symbol-cost
+decode (OP 2) reads ``64 E`` bytes of costs at IN_ADDR, at any alignment, and
+writes its output as a decode job does. An encode job
 reads ``ceil(6 (K - S) / 8)`` bytes of information bits at IN_ADDR and writes
 ``ceil(E / 8)`` bytes of rate-matched bits at OUT_ADDR.
 
@@ -404,6 +418,7 @@ Bytes    Bits    Field
 0-3      15:0    TAG of the descriptor (0 after a descriptor read error)
 0-3      17:16   RING
 0-3      18      COMBINED: this job's LLRs were written into its HARQ slot
+                 (always 0 for OP 2)
 0-3      31:24   STATUS
 4-7      15:0    INDEX: the descriptor's position in its ring
 4-7      20:16   ITERATIONS (decode jobs that ran, else 0)
@@ -445,11 +460,54 @@ Unused bits of the last byte are written as 0 and ignored on input.
 Rate-matched output bits are packed the same way, bit j of the stream being
 the j-th bit sent.
 
+Symbol costs (OP 2) are 64 bytes per received symbol, symbol j at bytes
+``64 j`` to ``64 j + 63`` from IN_ADDR. Byte a of symbol j is the unsigned
+8-bit cost of label a, lower meaning more likely, where bit i of label a is
+rate-matched bit ``6 j + i`` of the redundancy version. These are the bits
+that an encode job of the same code, RV and ``E = 6 E_sym`` writes, so a 6-bit
+group of an encode job's output is the label that the modulator maps to a
+point. The costs are used as given. The demapper normally makes the smallest
+cost of a symbol 0, but the block neither requires nor checks it.
+
+Symbol costs
+------------
+
+A symbol-cost decode takes its intrinsic costs straight from the input instead
+of forming them from six bit LLRs. Its RV must start on a symbol, that is
+``k0[RV]`` must be a multiple of 6, and its buffer is then
+``L_sym = N - P - S`` symbols long. Received symbol j lands on buffer symbol
+``m = (k0[RV] / 6 + j) mod L_sym``, and buffer symbol m is codeword symbol
+``P + m`` when ``m < K - P - S`` and ``P + S + m`` otherwise, the same rule as
+bits ``6m`` to ``6m + 5`` of the bit buffer. When E exceeds ``L_sym`` the job
+wraps round the buffer, and the costs of a symbol received more than once are
+added label by label, saturating at 255. A codeword symbol that no received
+symbol lands on, every punctured symbol among them, has all 64 costs 0, the
+same 64-way tie as an all-zero LLR. Shortened symbols are decided as 0, as in
+a bit-LLR decode. The decoder then runs exactly as for a bit-LLR job of the
+same code, with these costs as its intrinsic costs (design document, section
+"Intrinsic costs").
+
+A symbol-cost job uses an LLR context, which holds either kind of input, but
+no HARQ slot. It leaves every slot as it is, never waits for a slot, and its
+completion record has COMBINED = 0. Combining stays on the bit-LLR path, so
+software that wants to combine 64-QAM retransmissions asks the demapper for
+bit LLRs. The costs are written into the context as they arrive, with no
+staging buffer, and the job joins the decoder queue when the last one has
+been written.
+
+The fetch takes four bus beats per symbol, so a long cost job holds the fetch
+and the spare context for a while (about 10,000 cycles for E = 1,536 at the
+bus rate of 8 outstanding bursts and a 200-cycle latency). Jobs read after it
+wait for the fetch and the context, those of higher-priority rings included,
+because rings are chosen when a descriptor is read, not when its fetch
+starts. Decodes already in the decoder go on.
+
 Job flow
 --------
 
 A decode job needs a free LLR context and a HARQ slot that no other job
-holds. If its slot is held, its ring waits at its head and the other rings go
+holds, and a symbol-cost job a free LLR context only (section "Symbol
+costs"). If its slot is held, its ring waits at its head and the other rings go
 on. The LLRs are fetched and de-rate-matched into a staging buffer. Only after
 the whole fetch has succeeded is the staging buffer copied (NEW) or added
 (COMBINE) into the slot. Either writes only the first L positions of the slot,
@@ -574,4 +632,20 @@ HIST_CTRL.READ_CLEAR write and window read            The read uses the READ_CLE
                                                       is still held
 Saturated counter                                     Stays at 2^32 - 1. A read with READ_CLEAR returns
                                                       2^32 - 1 and sets the counter to 0
+Symbol-cost job naming the SLOT of a bit-LLR job in   SLOT is ignored. The cost job does not wait, and
+flight, or of a valid slot                            the slot's contents, valid bit and order of jobs
+                                                      are as if the cost job were not there, so a
+                                                      COMBINE behind it adds onto the earlier NEW
+Symbol-cost and bit-LLR frames in the two decoder     Both decode as they would alone, to the bit. The
+slots                                                 two kinds interleave like any two frames
+Read error during a symbol-cost fetch                 Outstanding bursts drain, the context is freed,
+                                                      READ_ERR, COMBINED = 0
+Abort during a symbol-cost fetch                      Reads stop, the fetch drains, the context is
+                                                      freed, ABORTED, COMBINED = 0
+Abort of a symbol-cost job waiting for or in a        As for a bit-LLR job, with COMBINED = 0
+decoder slot
+INVALIDATE of a code that a symbol-cost job uses      As for any job: it finishes on the old code, and
+                                                      the code is BUSY until it has left the block
+Reset during a symbol-cost fetch                      As any reset. No later job relies on what the
+                                                      interrupted load wrote
 ====================================================  ===================================================

@@ -29,6 +29,7 @@ package kl_pkg;
     int unsigned n_op;
     int unsigned ecn_cycles;
     int unsigned max_e;
+    int unsigned max_cost_e;
     int unsigned rings;
     int unsigned axi_addr_bits;
     int unsigned axi_data_bits;
@@ -67,6 +68,7 @@ package kl_pkg;
     n_op:           16,
     ecn_cycles:     19,
     max_e:          9216,
+    max_cost_e:     1536,
     rings:          4,
     axi_addr_bits:  64,
     axi_data_bits:  128,
@@ -127,6 +129,9 @@ package kl_pkg;
   localparam int unsigned SYM_IDX_BITS = $clog2(MAX_N);
   localparam int unsigned BUF_BITS = $clog2(MAX_BUF_LEN);
   localparam int unsigned E_BITS = $clog2(KL_CFG.max_e + 1);
+  localparam int unsigned MAX_COST_E = KL_CFG.max_cost_e;
+  localparam int unsigned COST_VN_BITS = GF_SIZE * COST_BITS;
+  localparam int unsigned DMA_LEN_BITS = $clog2(GF_SIZE * MAX_COST_E + 1);
   localparam int unsigned WEIGHT_BITS = $clog2(MAX_MB * MAX_Z + 1);
   localparam int unsigned TAG_BITS = 16;
   localparam int unsigned PASS_TAG_BITS = 4;
@@ -178,6 +183,9 @@ package kl_pkg;
   typedef kl_pair_t [LANES-1:0] kl_lane_pairs_t;
   typedef kl_cost_t [LANES-1:0][3:0] kl_lane_costs_t;
 
+  // Symbol costs of one variable node, cost[a] belongs to label a
+  typedef kl_cost_t [GF_SIZE-1:0] kl_vn_cost_t;
+
   // Check-node kind of a code, EMS after reset
   typedef enum logic {
     KL_CNP_EMS  = 1'b0,
@@ -224,6 +232,9 @@ package kl_pkg;
     kl_cnp_kind_t                         cnp_kind;
     logic                                 offset_en;
     kl_cost_t                             offset;
+    // k0 div 6 of each RV, and whether k0 mod 6 is 0
+    logic [3:0]                           k0_aligned;
+    logic [3:0][SYM_IDX_BITS-1:0]         k0_sym;
   } kl_code_t;
 
   typedef kl_code_t [CODES-1:0] kl_code_table_t;
@@ -253,7 +264,8 @@ package kl_pkg;
 
   typedef enum logic [1:0] {
     KL_OP_DECODE = 2'd0,
-    KL_OP_ENCODE = 2'd1
+    KL_OP_ENCODE = 2'd1,
+    KL_OP_COSTS  = 2'd2
   } kl_op_t;
 
   typedef logic [ADDR_BITS-1:0] kl_addr_t;
@@ -261,9 +273,9 @@ package kl_pkg;
 
   // DMA clients
   typedef struct packed {
-    kl_addr_t    addr;
-    logic [15:0] len;
-    kl_job_t     job;
+    kl_addr_t                addr;
+    logic [DMA_LEN_BITS-1:0] len;
+    kl_job_t                 job;
   } kl_dma_req_t;
 
   typedef struct packed {
@@ -310,6 +322,7 @@ package kl_pkg;
     logic [1:0]           rv;
     logic [SLOT_BITS-1:0] slot;
     logic                 combine;
+    logic                 costs;
     logic [CTX_BITS-1:0]  ctx;
     kl_addr_t             in_addr;
     logic [E_BITS-1:0]    e_bits;
@@ -391,6 +404,23 @@ package kl_pkg;
     logic [$clog2(WORDS_PER_COL)-1:0] word;
     kl_vn_llr_t [LANES-1:0]        llr;
   } kl_ctx_wr_t;
+
+  // Symbol-cost context write, the 64 costs of VN t = 16 * word + lane of one block column
+  typedef struct packed {
+    logic [CTX_BITS-1:0]              ctx;
+    logic [COL_BITS-1:0]              col;
+    logic [$clog2(WORDS_PER_COL)-1:0] word;
+    logic [BEAT_BITS-1:0]             lane;
+    kl_vn_cost_t                      cost;
+  } kl_cost_wr_t;
+
+  // Start of a context load, ahead of its first write. It tags the context with the kind of
+  // its contents, and for symbol costs marks every VN of the context unwritten.
+  typedef struct packed {
+    logic                valid;
+    logic [CTX_BITS-1:0] ctx;
+    logic                costs;
+  } kl_ctx_start_t;
 
   // Decode outcomes counted by kl_hist, one event per record of an OK or DECODE_FAIL decode.
   // added is set when the load added onto a valid slot, clear when it copied into the slot.

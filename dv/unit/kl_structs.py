@@ -68,7 +68,7 @@ def ctl_beat(word):
 CODE = Fields(
     ("valid", 1), ("z", 7), ("nb", 6), ("mb", 5), ("entries", 8), ("punct", 9), ("shorten", 9), ("k0", 48),
     ("buf_len", 13), ("row_weight", MAX_MB * RW_BITS), ("weight", MAX_MB * 6), ("closing", 6),
-    ("cnp_kind", 1), ("offset_en", 1), ("offset", 8),
+    ("cnp_kind", 1), ("offset_en", 1), ("offset", 8), ("k0_aligned", 4), ("k0_sym", 36),
 )
 CNP_EMS = 0
 CNP_TEMS = 1
@@ -99,6 +99,8 @@ def code_fields(code, weights=None, closing=None):
         "row_weight": [int(value) for value in rows], "weight": weights + [0] * (MAX_MB - len(weights)),
         "closing": code.closing if closing is None else closing,
         "cnp_kind": code_kind(code), "offset_en": offset_en, "offset": offset,
+        "k0_aligned": sum(1 << rv for rv, k0 in enumerate(code.k0) if k0 % 6 == 0),
+        "k0_sym": [k0 // 6 for k0 in code.k0],
     }
 
 
@@ -106,7 +108,7 @@ def pack_code(code, **changes):
     """kl_code_t of a committed code, with any field replaced by changes."""
     fields = code_fields(code)
     fields.update(changes)
-    for name, width in (("k0", 12), ("row_weight", RW_BITS), ("weight", 6)):
+    for name, width in (("k0", 12), ("row_weight", RW_BITS), ("weight", 6), ("k0_sym", 9)):
         if isinstance(fields[name], (list, tuple)):
             fields[name] = array(fields[name], width)
     return CODE.pack(**fields)
@@ -117,6 +119,7 @@ def unpack_code(word):
     fields["k0"] = elements(fields["k0"], 12, 4)
     fields["row_weight"] = elements(fields["row_weight"], RW_BITS, MAX_MB)
     fields["weight"] = elements(fields["weight"], 6, MAX_MB)
+    fields["k0_sym"] = elements(fields["k0_sym"], 9, 4)
     return fields
 
 
