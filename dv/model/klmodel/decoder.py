@@ -27,19 +27,38 @@ def decode(code, llr, iter_limit, offset, trace=False):
     llr = np.asarray(llr)
     if llr.ndim == 2:
         llr = llr[None]
-    frames, n = llr.shape[:2]
-    if n != code.n or llr.shape[2] != gf.BITS:
+    if llr.ndim != 3 or llr.shape[1:] != (code.n, gf.BITS):
         raise ValueError(f"llr must have shape (frames, {code.n}, 6)")
     if llr.dtype.kind not in "iu" or np.any(np.abs(llr) > 127):
         raise ValueError("soft LLRs are integers in -127..127")
+    return _run(code, ems.intrinsic(llr).astype(np.int64), iter_limit, offset, trace)
+
+
+def decode_costs(code, costs, iter_limit, offset, trace=False):
+    """Decode intrinsic costs (frames, N, 64), where costs[f, v, a] is the cost of label a of VN v.
+
+    The costs are integers 0 to 255 and are used as given. Shortened VNs are
+    pinned whatever their costs. Results and trace are as for decode.
+    """
+    costs = np.asarray(costs)
+    if costs.ndim == 2:
+        costs = costs[None]
+    if costs.ndim != 3 or costs.shape[1:] != (code.n, gf.SIZE):
+        raise ValueError(f"costs must have shape (frames, {code.n}, 64)")
+    if costs.dtype.kind not in "iu" or np.any((costs < 0) | (costs > ems.COST_MAX)):
+        raise ValueError("intrinsic costs are integers in 0..255")
+    return _run(code, costs.astype(np.int64), iter_limit, offset, trace)
+
+
+def _run(code, icost, iter_limit, offset, trace):
     if not 1 <= iter_limit <= MAX_ITER:
         raise ValueError("the iteration limit is 1 to 30")
 
+    frames = icost.shape[0]
     layers = code.layers()
     halves = code.vn_halves()
     shorten = code.shortened_mask()
 
-    icost = ems.intrinsic(llr).astype(np.int64)
     r_sym = np.zeros((frames, code.slots, N_M), dtype=np.int64)
     r_cost = np.zeros((frames, code.slots, N_M), dtype=np.int64)
     r_found = np.full((frames, code.slots), N_M, dtype=np.int64)
