@@ -6,6 +6,9 @@ from . import gf
 
 LLR_LIMIT = 127
 MAX_E = 9216
+MAX_COST_E = 1536
+COST_LIMIT = 255
+COST_BYTES = gf.SIZE
 
 
 def buffer_bits(code):
@@ -14,6 +17,16 @@ def buffer_bits(code):
     first = 6 * code.punct
     info_bits = 6 * (code.info_symbols - code.punct)
     return np.where(position < info_bits, first + position, first + 6 * code.shorten + position)
+
+
+def buffer_symbols(code):
+    """Codeword symbol held at each buffer symbol, bits 6m to 6m + 5 of the bit buffer."""
+    return buffer_bits(code)[:: gf.BITS] // gf.BITS
+
+
+def aligned(code, rv):
+    """Whether a redundancy version starts on a symbol, as CODE_STATUS.ALIGNED says."""
+    return code.k0[rv] % gf.BITS == 0
 
 
 def positions(code, rv, e_bits):
@@ -91,3 +104,36 @@ def to_soft(code, slot_values):
     soft = np.zeros(6 * code.n, dtype=np.int64)
     soft[buffer_bits(code)] = np.asarray(slot_values, dtype=np.int64)[: code.buf_len]
     return soft.reshape(code.n, 6)
+
+
+def pack_costs(costs):
+    """Input bytes of a symbol-cost job from costs (E, 64), 0 to 255."""
+    costs = np.asarray(costs)
+    if costs.ndim != 2 or costs.shape[1] != COST_BYTES or np.any((costs < 0) | (costs > COST_LIMIT)):
+        raise ValueError("symbol costs are (E, 64) integers in 0..255")
+    return costs.astype(np.uint8).tobytes()
+
+
+def rx_costs(code, rv, cost_bytes):
+    """(N, 64) intrinsic costs of a symbol-cost job from its 64 E input bytes.
+
+    Repeats add label by label and saturate at 255. Every symbol that nothing
+    lands on, punctured and shortened ones among them, keeps all 64 costs at 0.
+    """
+    if not 0 <= rv < 4:
+        raise ValueError(f"redundancy version {rv} out of range")
+    if not aligned(code, rv):
+        raise ValueError(f"k0[{rv}] = {code.k0[rv]} is not a multiple of 6")
+    data = np.frombuffer(bytes(cost_bytes), dtype=np.uint8)
+    if data.size % COST_BYTES:
+        raise ValueError("symbol costs come in groups of 64 bytes")
+    received = data.reshape(-1, COST_BYTES).astype(np.int64)
+
+    length = code.n - code.punct - code.shorten
+    start = code.k0[rv] // gf.BITS
+    target = buffer_symbols(code)[(start + np.arange(len(received))) % length]
+
+    # unsigned sums saturate the same whatever the order of the adds
+    costs = np.zeros((code.n, COST_BYTES), dtype=np.int64)
+    np.add.at(costs, target, received)
+    return np.minimum(costs, COST_LIMIT)

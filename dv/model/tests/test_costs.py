@@ -2,7 +2,7 @@
 import numpy as np
 import pytest
 
-from klmodel import channel, code as codes, decoder, ems, galois_ref
+from klmodel import channel, code as codes, decoder, ems, galois_ref, ratematch
 
 # EMS, punctured and shortened EMS, weight 3, and T-EMS with and without puncturing
 DECODE_CASES = [
@@ -95,3 +95,70 @@ def test_cost_limits_are_checked():
         decoder.decode_costs(this, costs.astype(float), 3, 3)
     with pytest.raises(ValueError):
         decoder.decode_costs(this, costs, 0, 3)
+
+
+def rx_costs_by_loop(this, rv, received):
+    """Each received symbol's six bits walked through the bit buffer one by one."""
+    bits = ratematch.buffer_bits(this)
+    costs = [[0] * 64 for _ in range(this.n)]
+    for j, symbol_costs in enumerate(received):
+        places = [int(bits[(this.k0[rv] + 6 * j + i) % this.buf_len]) for i in range(6)]
+        vn = places[0] // 6
+        assert places == [6 * vn + i for i in range(6)]
+        for label in range(64):
+            costs[vn][label] = min(costs[vn][label] + int(symbol_costs[label]), 255)
+    return np.array(costs)
+
+
+@pytest.mark.parametrize(
+    "name, rv, laps",
+    [("n192_r12", 1, 2.5), ("n384_r13", 2, 3.2), ("t_n384_r56_ps", 3, 0.4), ("w3_z64", 0, 1.0)],
+)
+def test_rx_costs_against_a_loop(name, rv, laps):
+    this = codes.load(name)
+    length = this.n - this.punct - this.shorten
+    e_sym = int(laps * length)
+    rng = np.random.default_rng(e_sym)
+    # costs near the top make repeats saturate
+    received = rng.integers(0, 256, (e_sym, 64))
+    received[rng.random(e_sym) < 0.5] //= 8
+    seen = ratematch.rx_costs(this, rv, ratematch.pack_costs(received))
+    np.testing.assert_array_equal(seen, rx_costs_by_loop(this, rv, received))
+
+    unsent = this.punctured_mask() | this.shortened_mask()
+    assert not seen[unsent].any()
+    if laps > 1:
+        assert (seen == 255).any()
+
+
+def test_rx_costs_of_a_short_job_leave_the_rest_at_zero():
+    this = codes.load("n192_r12")
+    received = np.full((5, 64), 9)
+    seen = ratematch.rx_costs(this, 2, ratematch.pack_costs(received))
+    start = this.k0[2] // 6
+    assert (seen[start : start + 5] == 9).all()
+    assert np.count_nonzero(seen.any(axis=1)) == 5
+
+
+def test_rx_costs_wrap_at_the_buffer_end():
+    this = codes.load("n384_r13")
+    length = this.n - this.punct - this.shorten
+    received = np.zeros((length + 2, 64), dtype=np.int64)
+    received[:, 0] = np.arange(length + 2) % 200 + 1
+    seen = ratematch.rx_costs(this, 3, ratematch.pack_costs(received))
+    start = this.k0[3] // 6
+    first = ratematch.buffer_symbols(this)[start]
+    wrapped = ratematch.buffer_symbols(this)[0]
+    assert seen[first, 0] == received[0, 0] + received[length, 0]
+    assert seen[wrapped, 0] == received[length - start, 0]
+
+
+def test_rx_costs_refuse_an_unaligned_rv():
+    this = codes.load("n288_r23")
+    assert ratematch.aligned(this, 0)
+    for rv in (1, 2, 3):
+        assert not ratematch.aligned(this, rv)
+        with pytest.raises(ValueError):
+            ratematch.rx_costs(this, rv, bytes(64))
+    with pytest.raises(ValueError):
+        ratematch.rx_costs(this, 0, bytes(65))
