@@ -2,7 +2,7 @@
 import numpy as np
 import pytest
 
-from klmodel import channel, code as codes, decoder, ems, galois_ref, ratematch
+from klmodel import channel, code as codes, decoder, ems, galois_ref, qam, ratematch
 
 # EMS, punctured and shortened EMS, weight 3, and T-EMS with and without puncturing
 DECODE_CASES = [
@@ -162,3 +162,24 @@ def test_rx_costs_refuse_an_unaligned_rv():
             ratematch.rx_costs(this, rv, bytes(64))
     with pytest.raises(ValueError):
         ratematch.rx_costs(this, 0, bytes(65))
+
+
+@pytest.mark.parametrize(
+    "name, rv, laps",
+    [("n192_r12", 0, 1.0), ("n384_r13", 1, 1.0), ("w3_z64", 2, 1.5), ("t_n384_r56_ps", 3, 1.0), ("w3_c1", 1, 2.0)],
+)
+def test_noiseless_costs_of_encoded_words_decode_in_one_iteration(name, rv, laps):
+    this = codes.load(name)
+    rng = np.random.default_rng(rv)
+    words = galois_ref.random_codewords(this, 3, rng)
+    e_sym = int(laps * (this.n - this.punct - this.shorten))
+    costs = []
+    for word in words:
+        sent = ratematch.unpack_bits(ratematch.tx(this, rv, 6 * e_sym, word), 6 * e_sym)
+        labels = qam.labels_from_bits(sent)
+        costs.append(ratematch.rx_costs(this, rv, ratematch.pack_costs(qam.noiseless_costs(labels))))
+
+    decisions, iterations, weight = decoder.decode_costs(this, np.array(costs), 5, this.job_offset(3))
+    np.testing.assert_array_equal(decisions, words)
+    assert (iterations == 1).all() and (weight == 0).all()
+    assert not galois_ref.syndrome(this, decisions).any()
