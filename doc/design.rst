@@ -28,9 +28,9 @@ Block diagram
                 |  dispatch                                |    |      |
         +-------+--------------------+                     |    |      |
         |                            |                     |    |      |
-   kl_ratematch (RX: LLR fetch, de-rate-match, combine) ---+    |      |
+   kl_ratematch (RX: fetch, de-rate-match, combine) -------+    |      |
    kl_ratematch (TX: rate match)  <-- codeword -- kl_enc -------+      |
-        | combined LLRs                                                |
+        | LLRs or costs                                                |
       kl_layer  (frame memories, scheduler, writeback, syndrome) --> kl_unload
         | 16 lanes                     ^ 16 lanes
    kl_intrinsic -> kl_vnu -> kl_perm (x h) -> kl_cnp -> kl_perm (/ h) -+
@@ -90,6 +90,17 @@ entries, finds four runs of 17 and ends with REASON 11. Committed as T-EMS the
 same walk accepts it. An INVALIDATE written during the code's own commit is
 dropped, and the commit then sets VALID and REASON from its check.
 
+The commit also prepares the code for symbol-cost jobs. For each RV it works
+out whether k0 is a multiple of 6 (``k0_aligned``) and, if it is, the symbol
+offset k0/6 (``k0_sym``, 9 bits). It divides the four k0 by 6 with a shift and
+subtract, one quotient bit a cycle over the 12 bits of k0, alongside the rest
+of its check, so no divider is built and the commit takes no longer than
+before. k0 is aligned when the remainder is 0. Both results go to the rest of
+the block in ``kl_code_t``, and CODE_STATUS.ALIGNED shows ``k0_aligned`` while
+the code is valid. For example, n288_r23 has k0 = 0, 401, 790 and 1,191, so
+only RV 0 is aligned, while every RV of n384_r13 (k0 = 0, 528, 1,056 and
+1,584) is aligned, with symbol offsets 0, 88, 176 and 264.
+
 Fixed-point decoding algorithm
 ------------------------------
 
@@ -99,11 +110,11 @@ unsigned unless said otherwise, and "saturate" means clamp to the named limit.
 Soft LLRs
 ~~~~~~~~~
 
-The decoder sees six soft LLRs per VN, 8-bit two's complement in -127 to 127,
-with ``L > 0`` favouring bit value 0. Bit i of the VN's symbol has LLR
-``L_i``, which is codeword bit ``6v + i``. Punctured VNs have all six LLRs at
-0. Shortened VNs are known to be 0 and are pinned by the decoder, whatever
-their LLRs.
+A bit-LLR decode gives the decoder six soft LLRs per VN, 8-bit two's
+complement in -127 to 127, with ``L > 0`` favouring bit value 0. Bit i of the
+VN's symbol has LLR ``L_i``, which is codeword bit ``6v + i``. Punctured VNs
+have all six LLRs at 0. Shortened VNs are known to be 0 and are pinned by the
+decoder, whatever their LLRs.
 
 Intrinsic costs
 ~~~~~~~~~~~~~~~
@@ -116,6 +127,25 @@ The intrinsic cost of symbol a is
 so the hard-decision symbol has cost 0. The hardware forms the two 3-bit half
 sums ``lo[a mod 8]`` and ``hi[a div 8]`` once per VN and adds them, which gives
 the same value.
+
+Symbol costs
+~~~~~~~~~~~~
+
+A symbol-cost decode (OP 2) skips the step above. The demapper in front of the
+block gives the 64 costs of every received 64-QAM point, and after rate
+matching (section "Symbol mode") each VN has 64 unsigned 8-bit costs. Its
+intrinsic cost ``I(a)`` is the cost of label a, used as given. Nothing
+subtracts the smallest cost, so the best symbol of a VN need not cost 0. The
+demapper normally makes it 0, but the decoder does not rely on it, because the
+variable-to-check message subtracts its first kept cost and the decision only
+compares sums. The decision sum still fits 10 bits, since each of its four
+terms is at most 255.
+
+A VN that no received symbol reaches, every punctured VN among them, has
+``I(a) = 0`` for every a, the same 64-way tie as an all-zero LLR. A shortened
+VN is pinned by the decoder as in a bit-LLR decode. From here on both kinds of
+job run exactly the same algorithm, and the two decoder slots may hold frames
+of different kinds.
 
 Messages
 ~~~~~~~~
@@ -320,6 +350,37 @@ iteration limit, the frame ends with status DECODE_FAIL, iteration count k and
 that weight. No syndrome is taken before the first iteration. The output is
 the decisions of the information symbols that are not shortened.
 
+Demapper and accuracy study
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The demapper sits outside the block, so its quantization lives in the model
+and the testbenches (``klmodel.qam``), where we choose it by study. The
+channel is 64-QAM with AWGN and a Gray labeling. Label bits 0 to 2 choose the
+in-phase level and bits 3 to 5 the quadrature level, each group Gray coded
+onto the levels -7, -5, ... 7, and the points are scaled to unit average
+energy. The cost of label a is ``|y - x_a|^2 / N0``, which is ``-ln P(a | y)``
+up to a constant, multiplied by a scale, less the smallest cost of the point,
+rounded and saturated at 255.
+
+The study runs n192_r12 at 30 iterations with 2,000 frames a point and finds
+the FER 1e-2 crossing on the Eb/N0 axis, as the study of bit LLRs does. It
+compares three decoders on the same channel:
+
+=================================  ==========================================
+Decoder                            Input
+=================================  ==========================================
+Fixed-point model                  quantized symbol costs
+Floating-point FFT-domain          exact symbol likelihoods
+sum-product
+Fixed-point model                  6-bit max-log bit LLRs
+=================================  ==========================================
+
+Decoding from costs must come within 0.25 dB of the floating-point reference
+and need no more Eb/N0 than the decoder fed bit LLRs. The scale, the rounding
+and the CNP offset are chosen by the study, which ``make accuracy`` runs (its
+symbol-cost part). Its figures are in the document "Klatovy-LDPC", section
+"Measured results".
+
 Rate matching and HARQ
 ----------------------
 
@@ -376,7 +437,7 @@ buffer ends inside a slot word also reads that word and keeps the LLRs past
 the end, which hold what earlier jobs left there.
 The read of slot word k and the write of word k - 1 fall in different cycles
 of the six, so one port is enough. The slot is then valid, and we write the
-decoder's LLR context one block column word (16 VNs) at a time. VN v sits at
+decoder's context one block column word (16 VNs) at a time. VN v sits at
 buffer VN ``v - P``, or ``v - P - S`` from column K on, so the 16 VNs of a
 context word come from two neighbouring slot words turned by ``-P mod 16``
 or ``-(P + S) mod 16``. Because K is a multiple of 16, a context word never
@@ -399,6 +460,76 @@ latency of 200 cycles, loads queued back to back complete every 279 cycles.
 A read error or an abort before the copy or add leaves the slot alone, and a
 NEW then clears the slot's valid bit. An abort that arrives once the copy or
 add has begun lets the commit finish and only changes the status to ABORTED.
+
+Symbol mode
+~~~~~~~~~~~
+
+A 64-QAM point carries six coded bits. When the transmission starts on a
+symbol boundary those six bits are one GF(64) symbol, and the demapper can
+hand us the 64 costs of the point instead of marginalizing it into six bit
+LLRs. Received symbol j of a symbol-cost job is 64 bytes, byte a being the
+cost of label a, where bit i of the label is rate-matched bit ``6j + i``. These
+are the bits of an encode job's output, so a 6-bit group of that output is the
+label that the modulator maps to a point. Encode jobs do not change. Software
+that sends 64-QAM uses an aligned RV and an E that is a multiple of 6.
+
+The receive path de-rate-matches whole symbols. Buffer symbol m is bits
+``6m`` to ``6m + 5`` of the bit buffer, so the buffer holds
+``L_sym = N - P - S`` symbols and buffer symbol m is codeword symbol ``P + m``
+when ``m < K - P - S`` and ``P + S + m`` otherwise, the rule of the bit buffer.
+L is always a multiple of 6, but k0 need not be, and a cost job is only
+accepted on an RV whose k0 is (section "Codes"). Received symbol j then lands
+on buffer symbol ``(k0/6 + j) mod L_sym``. E counts symbols, 1 to 1,536. When
+E exceeds ``L_sym`` the job wraps, and the costs of a symbol received again
+are added label by label, saturating at 255. A symbol that nothing lands on,
+and every punctured symbol, keeps all 64 costs at 0. Shortened symbols are
+pinned by the decoder as in a bit-LLR job.
+
+For example, take n384_r13 (Z = 64, N = 384, K = 128, P = 16, S = 16) and
+RV 3, whose k0 of 1,584 is buffer symbol 264 of 352. With E = 400, received
+symbols 0 to 87 land on codeword symbols 296 to 383, and symbol 88 wraps to
+buffer symbol 0, which is codeword symbol 16. Symbols 88 to 183 fill codeword
+symbols 16 to 111, and symbols 184 to 399 jump over the shortened 112 to 127
+and fill 128 to 343. Codeword symbols 296 to 343 are received twice, so their
+costs are the saturated sums of two points. Symbols 0 to 15 are punctured and
+read as all-zero costs, and 112 to 127 are decided as 0.
+
+A cost job holds no HARQ slot. A slot that held costs would need 512 bits a
+symbol, 196,608 bits a slot and 6.3 Mbit for 32 slots, which is far too much
+for this feature. Combining therefore stays on the bit-LLR path, and software
+that wants to combine 64-QAM retransmissions asks the demapper for bit LLRs. A
+cost job leaves every slot as it was, never waits on a slot's serialization,
+and its record has COMBINED = 0.
+
+The cost load uses no staging buffer either. The fetch asks the DMA for
+``64 E`` bytes at any alignment, so the request length and the rate matcher's
+byte count are 17 bits (section "AXI4 manager"). The fetch
+gathers the four 16-byte beats of a received symbol into one transfer of 64
+costs and sends it through kl_layer's load port straight into the job's
+context (section "Intrinsic contexts"), at up to a beat a cycle. The port has
+back-pressure, and the fetch reserves room before each burst as every DMA
+read client does, so the manager is never held by the rate matcher.
+
+The symbol counter steps codeword positions, kept as a block column and an
+index t within it, rather than buffer positions. At the start of a job a short
+sequential subtraction turns the start symbol and symbol P into column and
+index, so no divider is built. Each step adds one to the index and carries
+into the column at Z. After symbol ``K - S - 1`` the counter jumps to column
+``nb - mb``, index 0, which is symbol K because K is a multiple of Z, and after
+symbol ``N - 1`` it wraps to symbol P. A transfer names VN t of its column as
+word ``t div 16`` and lane ``t mod 16``. A repeated symbol is simply written
+again, and kl_layer adds it.
+
+Every load, bit or cost, first sends ``ctx_start`` with its context and kind.
+A cost job's load response waits until its last transfer has been accepted and
+``cost_wr_idle`` says that nothing is still on its way into the RAM, so the
+context joins the decoder queue only when its last write has landed. A read
+error or an abort during a cost load stops the writes, lets the outstanding
+bursts drain, frees the context and answers READ_ERR or ABORTED. There is no
+slot to protect, and a reset in mid-load leaves nothing that a later job
+relies on, because the next load of the context starts again with
+``ctx_start``. The response of a cost job always has ``combined`` and
+``added`` at 0.
 
 Transmit hardware
 ~~~~~~~~~~~~~~~~~
@@ -460,15 +591,17 @@ at word ``(c, t div 16)``. A pass works on the 16 check rows ``16p`` to
 these fall in 16 different banks and lane l meets bank ``(l + s) mod 16``. One
 rotator in each direction connects banks to lanes.
 
-==================  ===========================================  ====================
-Memory              Contents                                     Size
-==================  ===========================================  ====================
-LLR context (3)     6 soft LLRs (48 bits) per VN                 3 x 18,432 bits
-Message RAM         message of each edge, halves A, B and C,     3 x 768 x 229 bits
-                    two decoder slots
-Decisions (2)       one symbol per VN                            2 x 2,304 bits
-Output buffer       information symbols of the unloading frame   1,920 bits
-==================  ===========================================  ====================
+======================  ===========================================  ====================
+Memory                  Contents                                     Size
+======================  ===========================================  ====================
+Intrinsic context (3)   64 costs (512 bits) or 6 LLRs per VN,        3 x 196,608 bits
+                        one RAM per bank
+Written flags (3)       one flag per VN                              3 x 384 bits
+Message RAM             message of each edge, halves A, B and C,     3 x 768 x 229 bits
+                        two decoder slots
+Decisions (2)           one symbol per VN                            2 x 2,304 bits
+Output buffer           information symbols of the unloading frame   1,920 bits
+======================  ===========================================  ====================
 
 The edges of a VN are kept at the VN's address in three message halves, by
 block row: the edge in the column's lowest block row in half A, the next in
@@ -504,6 +637,96 @@ passes to leave the pipeline. They read and write nothing, so the decoder slot
 can take its next frame at once. A syndrome pass still running for the aborted
 frame does not end the next frame, even when its syndrome is zero.
 
+Intrinsic contexts
+~~~~~~~~~~~~~~~~~~
+
+Three contexts serve the two decoder slots, so that one can be loaded while
+the other two are decoded. A context holds the intrinsic input of one frame,
+either bit LLRs or symbol costs, and its load tags it with the kind. A decoder
+slot takes the kind from the tag when it takes the job and keeps it until the
+frame leaves, and every pass of the slot reads its context in that kind. The
+tag is bit LLRs after reset.
+
+Each context has a RAM of its own in every bank, 48 words of 256 bits behind
+kl_ram_sp, which the macro build maps to one fakeram7_64x256. That makes 48
+RAMs and 589,824 bits, where the three LLR contexts of the earlier releases
+held 55,296 bits of flops. A VN keeps its 64 costs in two words, labels 0 to
+31 in word 0 and labels 32 to 63 in word 1. A bit-LLR VN uses bits 47:0 of its
+word 0, and the bit load writes that word with the other bits at 0, in the
+same cycles as before.
+
+The three contexts must not share one port. The load writes its context without a
+ready, every second cycle for bit LLRs, while the decoder reads the other two
+contexts at fixed phases. With all three contexts in one single-port RAM a
+bank, a write would meet a read, and either a decoding frame would read a
+wrong intrinsic or the next frame would decode stale LLRs. With RAMs of their
+own, the loading context sees only the load, and a bit-LLR load keeps its
+cycles.
+
+=================  ===  ==============  ==================================================
+Port               Dir  Type            Description
+=================  ===  ==============  ==================================================
+ctx_start          in   kl_ctx_start_t  one-cycle pulse before a load's first write, with
+                                        the context and whether it holds costs
+ctx_wr             in   kl_ctx_wr_t     bit-LLR write of 16 VNs of one block column word,
+                                        at most every second cycle, with no ready
+ctx_wr_valid       in   logic           ctx_wr holds a write
+cost_wr            in   kl_cost_wr_t    the 64 costs of one VN, with its context, block
+                                        column, word and lane
+cost_wr_valid      in   logic           cost_wr holds a write
+cost_wr_ready      out  logic           a write is taken, low while a read-modify-write
+                                        is in progress
+cost_wr_idle       out  logic           no accepted cost write is still on its way into
+                                        the RAM
+=================  ===  ==============  ==================================================
+
+A cost load writes one VN per transfer. The first write of a VN since the
+load's start is a plain write of both words and sets the VN's written flag. A
+later write of the same VN comes from repetition, so kl_layer reads both
+words, adds the new costs label by label with saturation at 255 and writes
+them back. ``ctx_start`` of a cost load clears the context's 384 written flags,
+and a read of a VN whose flag is clear gives all-zero costs. No RAM is ever
+cleared, as in the staging buffer. The rate matcher waits for
+``cost_wr_idle`` before it answers the load, so the last write has landed
+before the context joins the decoder queue.
+
+A bit-LLR slot reads as before, once a path in each edge slot. A cost slot
+reads word 0 at the same phase and word 1 eight cycles later, in both paths.
+The back end's phases follow the CNP output time of the row's kind,
+``LEAD + out_phase + OUT_LLR_READ_AT`` modulo 16, which is 2 for EMS and 13
+for T-EMS with ``tems_out_delay`` at 91.
+
+========================  ======  ======
+Read, phase in edge slot  Word 0  Word 1
+========================  ======  ======
+Front end                 3       11
+Back end, EMS row         2       10
+Back end, T-EMS row       13      5
+========================  ======  ======
+
+The six phases are all different, so the two paths of a slot never read its
+context in the same cycle, and ``kl_ram_phases_apart`` checks the word-1 reads
+at elaboration as well. A RAM's read data changes with the next read of the
+other path, so each path keeps the word it read in a holding register per
+bank, about 8 kbit over both paths and 16 banks. Every cycle a path takes a
+32-bit slice (four costs) from each register, forces it to 0 when the VN was
+never written, and the rotator brings it to its lane. The rotators therefore
+carry four costs a lane a cycle (or the 48-bit LLR word of a bit slot), not
+whole 256-bit words. Beat b carries labels 4b to 4b+3, so word 0 serves beats
+0 to 7 and word 1 beats 8 to 15.
+
+kl_intrinsic takes ``in_costs`` with the control word on beat 0 and holds it
+for the edge slot. In a cost slot it passes the four costs of beat b through
+to its output with the two cycles of the LLR path (``INTR_LATENCY``), so its
+output and latency are the same for both kinds. kl_vnu, kl_perm, kl_cnp, the
+T-EMS engine and the pass scheduler do not change, and neither does any
+pipeline time.
+
+kl_layer asserts that no load writes a context that a decoder slot holds, that
+no live pass reads a context that is being loaded or reads it in the wrong
+kind, that no two reads of one context fall in one cycle, and that the load
+port's valid and data hold until ready.
+
 Datapath units
 ~~~~~~~~~~~~~~
 
@@ -516,8 +739,9 @@ datapath never stalls.
 ==============  ============================================================
 Unit            Behaviour at its ports
 ==============  ============================================================
-kl_intrinsic    Takes six LLRs per lane on beat 0 of a 16-beat edge slot and
-                gives the costs of symbols 4b to 4b+3 on beat b, starting
+kl_intrinsic    Takes six LLRs per lane on beat 0 of a 16-beat edge slot, or
+                in a cost slot four costs per lane on every beat, and gives
+                the costs of symbols 4b to 4b+3 on beat b, starting
                 ``INTR_LATENCY`` cycles after beat 0.
 kl_vnu          Message path: takes the cost beats, the two other edges'
                 messages with their uniform flags and the shortened flag
@@ -1057,8 +1281,8 @@ The T-EMS rows follow ``16 dc + tems_out_delay`` and
 rows above weight 12 never run, and their entries are 0.
 
 Because ``tems_out_delay`` need not be a multiple of 16, the writeback of a
-T-EMS row reads and writes the message halves and LLR contexts at other phases
-of the edge slot than an EMS row. With the delay at 91 its message write falls
+T-EMS row reads and writes the message halves and intrinsic contexts at other
+phases of the edge slot than an EMS row. With the delay at 91 its message write falls
 on phase 1 and its decision-path reads on phases 15 and 13, where an EMS row
 uses phases 6, 4 and 2 and the front end reads on phases 5 and 3. kl_layer
 refuses at elaboration a delay that would put a writeback access on a front-end
@@ -1202,6 +1426,25 @@ both slots run with a period of 16,528 cycles (8,264 per frame), against
 t_n384_r56_w3 runs 49 cycles per frame faster at the top level than in the
 testbench, and its stages were not recorded.
 
+A symbol-cost load takes much longer than a bit-LLR load, because every
+received symbol is four bus beats. n192_r12 with E = 192 reads 12,288 bytes,
+or 768 beats. With 8 reads of 16 beats outstanding and a 200-cycle memory
+latency, the bus gives about 0.6 beats a cycle, so the load takes about 1,300
+cycles. That is longer than the gap of about 460 cycles that a bit-LLR stream
+leaves between the two slots' frame ends, so a slot whose next frame is still
+loading falls back, and the slots drift apart until the gap reaches the load
+time. We then expect about 2,400 cycles per frame, well inside the target of
+3,600, but this rests on the offset argument above and must be measured. The
+top-level cost throughput test measures it (document "Klatovy-LDPC", section
+"Measured results"). Bit-LLR streams keep their figures, since their loads
+and passes keep every cycle.
+
+The largest cost job, E = 1,536, reads 98,304 bytes (6,144 beats) and is
+limited by the bus, at about 10,000 cycles. It holds the spare context and the
+fetch for that long, so the jobs read after it wait, those of higher-priority
+rings included, as the interface specification says. Decodes already in the
+decoder slots go on.
+
 Job queue
 ---------
 
@@ -1246,6 +1489,15 @@ CODE_CNP.OFFSET_EN is set it takes the code's OFFSET instead. A later write to
 CNP_OFFSET therefore does not reach a job already in the table, whatever its
 code. The offset then travels with the job to its decoder slot.
 
+A symbol-cost job (OP 2) is checked when its descriptor enters the table.
+COMBINE = 1, E of 0 or above 1,536, or an RV whose ``k0_aligned`` bit is clear
+gives BAD_DESC, after the BAD_CODE check, since the alignment is only known
+for a valid code. Such a job completes without reading data. A cost job then
+needs a free context and no HARQ slot. It never enters the slot
+serialization, so a bit-LLR job behind it that names the same SLOT is
+dispatched as if the cost job were not there. Its load request has ``costs``
+set and E in symbols, and its record has COMBINED = 0.
+
 Histograms
 ----------
 
@@ -1276,6 +1528,12 @@ waits in a queue of four. An event for bin 0 (an OK decode of 0 iterations) is
 dropped like a filtered one. hist_event_ready comes from a register and is low
 in every cycle that starts with four events in the queue, which holds the
 completion writer.
+
+The kind of an event is what its load did. A decode is a combined decode when
+its load added onto a valid slot, and every other decode, a symbol-cost
+decode included, is a first transmission. The rate matcher reports
+``added`` = 0 for every cost load, so kl_hist itself did not change for
+symbol costs.
 
 A window read issues in the cycle it is accepted and is answered three cycles
 later. Besides the word, it adds the events of its counter that still wait in
@@ -1333,6 +1591,11 @@ The plan that follows a take or a new request is formed every cycle, and the
 take only enables its registers, so the port offers its next burst in the
 cycle after a take. The two bursts of a 272-byte write leave on AW in
 consecutive cycles (kl_dma ``write_burst_spacing``).
+
+A request's length is 17 bits (``DMA_LEN_BITS``), and so is every byte
+counter behind it, because a symbol-cost fetch reads up to 98,304 bytes. With
+the 16 bits of the earlier releases a cost job of E = 1,024 to 1,536 would ask
+for its length modulo 65,536 bytes and wait forever for the rest.
 
 At each burst only the low 8 bits of the address's block number are counted.
 The high part plus one is kept in registers, added as two halves, so no long

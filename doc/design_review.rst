@@ -5,7 +5,8 @@ The architecture was reviewed before design work by reviewers who had no part
 in it and who worked concrete cases through it. A second reading of the plan
 against the requirements added DR-14 to DR-18. Later work that changed the
 architecture was reviewed the same way (C rows for codes of column weight 3,
-T rows for the trellis-EMS check node). Each row gives the failing
+T rows for the trellis-EMS check node, Q rows for decoding from symbol
+costs). Each row gives the failing
 case, its severity, what was changed, and the test or run that covers it. A
 row whose test has not landed says so.
 
@@ -677,3 +678,75 @@ specification afterwards found C-11.
        cost order, lie on different edges and have the right count. It does
        not show that they are the three cheapest, which the kl_cnp tests
        above check only through the outputs against the model
+
+Direct symbol costs
+-------------------
+
+The plan for decoding from the symbol costs of a 64-QAM demapper (OP 2) got
+the same review before its RTL was written. The reviewer worked cases through
+the symbol-cost part of the plan against the requirements, the rest of the
+plan and the design as released, in particular the DMA request, the rate
+matcher's fetch and the context writes in kl_layer's memories, and found Q-1
+and Q-2. The reviewer found these sound: the sizes of the intrinsic contexts,
+the read phases of a bank in a 16-cycle edge slot with T-EMS rows (worked on
+the single-RAM organization that Q-2 replaced), the DMA rate at 8 outstanding
+reads and a 200-cycle latency, the input byte counts and the width of E in
+symbols.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q-1
+     - OP = 2 with E = 1,100 symbols reads 70,400 bytes, but the DMA request
+       length was 16 bits, so the fetch asked for 4,864 bytes (76 symbols)
+       and the job waited forever for the rest. E = 1,024 asked for 0 bytes.
+       Every E from 1,024 to 1,536 failed, and its descriptor never
+       completed.
+     - High
+     - The DMA request length and the rate matcher's byte count are 17 bits
+       (``DMA_LEN_BITS``), so kl_dma is a changed unit.
+     - Top-level cost jobs with E = 1,023, 1,024 and 1,536 symbols on a code
+       whose buffer they exceed, against the model, and kl_dma reads of
+       65,535, 65,536, 65,537 and 98,304 bytes at unaligned starts
+   * - Q-2
+     - Slot 0 decodes a bit-LLR n192_r12 frame from context 0 and reads it at
+       fixed phases of every edge slot, while the commit of the next bit job
+       writes context 2 every second cycle with no ready. With the three
+       contexts in one single-port RAM a bank, the write meets a read phase,
+       and either slot 0 reads a wrong intrinsic or the next frame decodes
+       stale LLRs. A cost job's fetch that overlaps the last commit does the
+       same.
+     - High
+     - Each context has a RAM of its own in every bank (one 64 x 256 macro a
+       context and bank, 48 in all), so the loading context sees only the
+       load and bit-LLR loads keep their cycles.
+     - Top-level stream of cost and bit jobs back to back at a 200-cycle read
+       latency, with loads overlapping both decoder slots, in both orders and
+       alternating, against the model. The bit-LLR throughput measured again
+       (top-level ``ThroughputTest``, ``make test-slow``). The kl_decoder cost
+       testbench, with loads into the third context while both slots decode
+
+The review made four more remarks, which need no change of their own:
+
+* A cost load of n192_r12 takes about 1,300 cycles, longer than the gap of
+  about 460 cycles between the two slots' frame ends that bit-LLR traffic
+  settles at. The slots therefore drift apart, and the rate of a cost stream
+  must be measured rather than assumed. The top-level cost throughput test
+  (``make test-slow``) measures it against the target of 3,600 cycles per
+  frame on n192_r12 at 6 iterations.
+* A job of E = 1,536 holds the spare context and the fetch for about 10,000
+  cycles. The interface specification (section "Symbol costs") says that the
+  jobs read after it wait, those of higher-priority rings included.
+* kl_intrinsic keeps its output and latency but not its input, which also
+  carries costs four a cycle. Its unit tests run both kinds interleaved slot
+  by slot and check the latency.
+* kl_hist's first-transmission kind is restated as every decode whose load
+  did not add onto a valid slot, so a cost decode is a first transmission.
+  The top-level histogram check counts a cost decode under FILTER 1 and not
+  under FILTER 2.
