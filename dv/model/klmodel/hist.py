@@ -69,7 +69,9 @@ def accepts(ctrl, kind):
 
 
 def load_kind(harq, desc):
-    """What the load of a decode job will do: add onto a valid slot, or copy into it."""
+    """What the load of a decode job will do: add onto a valid slot, or anything else."""
+    if desc.op == job.COSTS:
+        return FIRST
     return COMBINED if desc.combine and harq.valid[desc.slot] else FIRST
 
 
@@ -95,8 +97,12 @@ class Event:
 
 def event_of(desc, record, kind):
     """The event a completion record adds, or None for a record that is not counted."""
-    if desc.op != job.DECODE:
+    if desc.op not in (job.DECODE, job.COSTS):
         return None
+
+    # a symbol-cost decode adds onto no slot, whatever kind the caller passed
+    if desc.op == job.COSTS:
+        kind = FIRST
     if record.status == job.OK and 1 <= record.iterations <= job.MAX_ITER:
         return Event(desc.code, record.iterations, kind)
     if record.status == job.DECODE_FAIL:

@@ -48,7 +48,7 @@ CPL_HEAD = 0x28C
 CPL_TAIL = 0x290
 CPL_CTRL = 0x294
 
-ID_VALUE = 0x4B4C0103
+ID_VALUE = 0x4B4C0104
 DEF_ITER_RESET = 10
 CNP_OFFSET_RESET = 3
 
@@ -68,6 +68,7 @@ CPL_BYTES = 16
 # operations and status codes
 DECODE = 0
 ENCODE = 1
+COSTS = 2
 
 OK = 0
 DECODE_FAIL = 1
@@ -226,6 +227,7 @@ class JobResult:
     decisions: np.ndarray = None
     codeword: np.ndarray = None
     slot_values: np.ndarray = None
+    costs: np.ndarray = None
 
 
 def info_bytes(code):
@@ -314,6 +316,13 @@ class CodeTable:
 
     def locked(self, index):
         return self.valid[index] or self.busy(index)
+
+    def aligned(self, index):
+        """CODE_STATUS.ALIGNED: bit r set when the code is valid and k0[r] is a multiple of 6."""
+        if not self.valid[index]:
+            return 0
+        code = self.codes[index]
+        return sum(1 << rv for rv in range(4) if ratematch.aligned(code, rv))
 
     def build(self, index):
         dim, rm = self.dim[index], self.rm[index]
@@ -466,7 +475,8 @@ class Registers:
             return self.table.entries[select][entry_index(address)]
         if address == CODE_STATUS:
             table = self.table
-            return int(table.valid[select]) | int(table.busy(select)) << 1 | table.reason[select] << 4
+            status = int(table.valid[select]) | int(table.busy(select)) << 1 | table.reason[select] << 4
+            return status | table.aligned(select) << 8
         if address == CODE_VALID:
             return sum(1 << index for index in range(CODES) if self.table.valid[index])
         return self.values.get(address, 0)
@@ -515,8 +525,8 @@ class Registers:
 class JobModel:
     """Runs jobs one at a time in dispatch order and predicts output bytes and completion records.
 
-    Jobs on different HARQ slots do not interact, so any dispatch order that keeps the order of
-    jobs on one slot gives the same results.
+    Jobs on different HARQ slots do not interact, and a symbol-cost job touches no slot, so any
+    dispatch order that keeps the order of jobs on one slot gives the same results.
     """
 
     def __init__(self, memory=None, def_iter=DEF_ITER_RESET, cnp_offset=CNP_OFFSET_RESET):
@@ -539,10 +549,16 @@ class JobModel:
             raise ValueError(f"{code!r} refused with reason {reason}")
 
     def check_descriptor(self, desc):
-        if desc.op > ENCODE or desc.iter_limit > MAX_ITER or not 1 <= desc.e_bits <= ratematch.MAX_E:
+        if desc.op > COSTS or desc.iter_limit > MAX_ITER or not 1 <= desc.e_bits <= ratematch.MAX_E:
+            return BAD_DESC
+        if desc.op == COSTS and (desc.combine or desc.e_bits > ratematch.MAX_COST_E):
             return BAD_DESC
         if not self.table.valid[desc.code]:
             return BAD_CODE
+
+        # the RV check needs the committed code, so BAD_CODE wins over it
+        if desc.op == COSTS and not ratematch.aligned(self.table.codes[desc.code], desc.rv):
+            return BAD_DESC
         return None
 
     def run(self, submission):
@@ -560,6 +576,8 @@ class JobModel:
         code = self.table.codes[desc.code]
         if desc.op == DECODE:
             return self._decode(submission, code)
+        if desc.op == COSTS:
+            return self._decode_costs(submission, code)
         return self._encode(submission, code)
 
     def _decode(self, submission, code):
@@ -585,7 +603,27 @@ class JobModel:
         iter_limit = desc.iter_limit or self.def_iter
         decisions, iterations, weight = decoder.decode(code, soft, iter_limit, code.job_offset(self.cnp_offset))
         decisions, iterations, weight = decisions[0], int(iterations[0]), int(weight[0])
+        return self._finish(code, desc, base, decisions, iterations, weight, combined=1, slot_values=slot_values)
 
+    def _decode_costs(self, submission, code):
+        desc = submission.descriptor
+        base = dict(tag=desc.tag, ring=submission.ring, index=submission.index)
+        if submission.abort in (ABORT_QUEUED, ABORT_FETCH):
+            return JobResult(Completion(status=ABORTED, **base))
+        length = ratematch.COST_BYTES * desc.e_bits
+        if _overlaps(desc.in_addr, length, self.read_errors):
+            return JobResult(Completion(status=READ_ERR, **base))
+
+        costs = ratematch.rx_costs(code, desc.rv, self.memory.read(desc.in_addr, length))
+        if submission.abort == ABORT_DECODING:
+            return JobResult(Completion(status=ABORTED, **base), costs=costs)
+
+        iter_limit = desc.iter_limit or self.def_iter
+        decisions, iterations, weight = decoder.decode_costs(code, costs, iter_limit, code.job_offset(self.cnp_offset))
+        decisions, iterations, weight = decisions[0], int(iterations[0]), int(weight[0])
+        return self._finish(code, desc, base, decisions, iterations, weight, combined=0, costs=costs)
+
+    def _finish(self, code, desc, base, decisions, iterations, weight, combined, **extra):
         output_bytes = ratematch.pack_symbols(decisions[code.info_index()])
         if _overlaps(desc.out_addr, len(output_bytes), self.write_errors):
             status = WRITE_ERR
@@ -593,8 +631,8 @@ class JobModel:
         else:
             status = OK if weight == 0 else DECODE_FAIL
             output = (desc.out_addr, output_bytes)
-        record = Completion(status=status, combined=1, iterations=iterations, weight=weight, **base)
-        return JobResult(record, output=output, decisions=decisions, slot_values=slot_values)
+        record = Completion(status=status, combined=combined, iterations=iterations, weight=weight, **base)
+        return JobResult(record, output=output, decisions=decisions, **extra)
 
     def _encode(self, submission, code):
         desc = submission.descriptor

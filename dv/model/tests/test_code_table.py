@@ -8,6 +8,7 @@ from klmodel import job
 # CODE_STATUS fields and reasons
 VALID = 1
 BUSY_BIT = 2
+ALIGNED_SHIFT = 8
 ORDER = 2
 DIMENSIONS = 1
 BUSY = 10
@@ -17,7 +18,8 @@ OWN_OFFSET = 1 << 8 | 6 << 16
 
 
 def status(valid=0, busy=0, reason=0):
-    return valid * VALID | busy * BUSY_BIT | reason << 4
+    # every code here starts each RV on a symbol, so a valid one reads ALIGNED = 0xF
+    return valid * VALID | busy * BUSY_BIT | reason << 4 | valid * 0xF << ALIGNED_SHIFT
 
 
 def program(regs, index, code, count=None, cnp=None):

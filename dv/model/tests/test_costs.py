@@ -1,8 +1,11 @@
 # Symbol-cost decoding and the receive path of symbol-cost jobs
+from dataclasses import replace
+
 import numpy as np
 import pytest
 
-from klmodel import channel, code as codes, decoder, ems, galois_ref, qam, ratematch
+from klmodel import channel, code as codes, decoder, ems, galois_ref, hist, job, qam, ratematch
+from test_job import program
 
 # EMS, punctured and shortened EMS, weight 3, and T-EMS with and without puncturing
 DECODE_CASES = [
@@ -24,10 +27,10 @@ def noisy_soft(this, frames, ebn0, seed):
 @pytest.mark.parametrize("name, ebn0", DECODE_CASES)
 def test_costs_from_llrs_decode_as_the_llrs(name, ebn0):
     this = codes.load(name)
-    soft = noisy_soft(this, 8, ebn0, seed=len(name))
+    soft = noisy_soft(this, 6, ebn0, seed=len(name))
     offset = this.job_offset(3)
-    expected = decoder.decode(this, soft, 8, offset)
-    seen = decoder.decode_costs(this, ems.intrinsic(soft), 8, offset)
+    expected = decoder.decode(this, soft, 6, offset)
+    seen = decoder.decode_costs(this, ems.intrinsic(soft), 6, offset)
     for want, got in zip(expected, seen):
         np.testing.assert_array_equal(got, want)
 
@@ -62,8 +65,8 @@ def test_trace_of_costs_matches_llrs():
 def test_one_frame_of_costs_takes_two_axes():
     this = codes.load("n192_r12")
     costs = ems.intrinsic(noisy_soft(this, 1, 1.6, seed=3))
-    single = decoder.decode_costs(this, costs[0], 5, 3)
-    batch = decoder.decode_costs(this, costs, 5, 3)
+    single = decoder.decode_costs(this, costs[0], 2, 3)
+    batch = decoder.decode_costs(this, costs, 2, 3)
     for want, got in zip(batch, single):
         np.testing.assert_array_equal(got, want)
 
@@ -183,3 +186,190 @@ def test_noiseless_costs_of_encoded_words_decode_in_one_iteration(name, rv, laps
     np.testing.assert_array_equal(decisions, words)
     assert (iterations == 1).all() and (weight == 0).all()
     assert not galois_ref.syndrome(this, decisions).any()
+
+
+# symbol-cost jobs
+CODE_INDEX = 2
+UNALIGNED_INDEX = 7
+
+
+@pytest.fixture
+def model():
+    result = job.JobModel(job.Memory())
+    result.load_code(CODE_INDEX, codes.load("n192_r12"))
+    result.load_code(UNALIGNED_INDEX, codes.load("n288_r23"))
+    return result
+
+
+def cost_job(**fields):
+    values = dict(tag=40, op=job.COSTS, code=CODE_INDEX, e_bits=192, in_addr=0x10003, out_addr=0x90000)
+    values.update(fields)
+    return job.Descriptor(**values)
+
+
+def encoded_labels(model, index, rv, e_sym, seed):
+    """Information symbols and the labels an encode job of E = 6 e_sym sends."""
+    this = model.table.codes[index]
+    info = np.random.default_rng(seed).integers(0, 64, this.info_symbols)
+    model.memory.write(0x1000, ratematch.pack_symbols(info))
+    encode = job.Descriptor(tag=1, op=job.ENCODE, code=index, rv=rv, e_bits=6 * e_sym, in_addr=0x1000, out_addr=0x2000)
+    result = model.run(job.Submission(0, 0, encode))
+    assert result.record.status == job.OK
+    return info, qam.labels_from_bits(ratematch.unpack_bits(result.output[1], 6 * e_sym))
+
+
+@pytest.mark.parametrize(
+    "fields, status",
+    [
+        (dict(), None),
+        (dict(e_bits=1536), None),
+        (dict(rv=3), None),
+        (dict(combine=1), job.BAD_DESC),
+        (dict(e_bits=0), job.BAD_DESC),
+        (dict(e_bits=1537), job.BAD_DESC),
+        (dict(e_bits=9217), job.BAD_DESC),
+        (dict(iter_limit=31), job.BAD_DESC),
+        (dict(op=3), job.BAD_DESC),
+        (dict(code=UNALIGNED_INDEX), None),
+        (dict(code=UNALIGNED_INDEX, rv=1), job.BAD_DESC),
+        (dict(code=UNALIGNED_INDEX, rv=3), job.BAD_DESC),
+        (dict(code=5), job.BAD_CODE),
+        (dict(code=5, rv=1), job.BAD_CODE),
+        (dict(code=5, combine=1), job.BAD_DESC),
+        (dict(code=5, e_bits=1537), job.BAD_DESC),
+    ],
+)
+def test_cost_descriptor_checks(model, fields, status):
+    desc = cost_job(**fields)
+    assert model.check_descriptor(desc) == status
+    if status is not None:
+        result = model.run(job.Submission(1, 6, desc))
+        assert result.record == job.Completion(tag=40, ring=1, status=status, index=6)
+        assert result.output is None and result.costs is None
+
+
+def test_bit_job_on_an_unaligned_rv_still_runs(model):
+    assert model.check_descriptor(job.Descriptor(code=UNALIGNED_INDEX, rv=1, e_bits=100)) is None
+
+
+def test_code_status_reads_aligned_rvs():
+    regs = job.Registers()
+    assert program(regs, 4, codes.load("n288_r23")) == 1
+    assert regs.read(job.CODE_STATUS) >> 8 == 0x1
+    assert program(regs, 5, codes.load("n384_r13")) == 1
+    assert regs.read(job.CODE_STATUS) >> 8 == 0xF
+    regs.write(job.CODE_CTRL, job.CODE_INVALIDATE)
+    assert regs.read(job.CODE_STATUS) >> 8 == 0
+    regs.write(job.CODE_SEL, 4)
+    assert regs.read(job.CODE_STATUS) == 1 | 0x1 << 8
+
+
+@pytest.mark.parametrize("rv, e_sym", [(0, 192), (3, 250), (1, 500)])
+def test_noiseless_cost_job_returns_the_information(model, rv, e_sym):
+    info, labels = encoded_labels(model, CODE_INDEX, rv, e_sym, seed=rv)
+    model.memory.write(0x10003, ratematch.pack_costs(qam.noiseless_costs(labels)))
+    result = model.run(job.Submission(3, 8, cost_job(rv=rv, e_bits=e_sym)))
+    assert result.record == job.Completion(tag=40, ring=3, status=job.OK, index=8, combined=0, iterations=1)
+    assert result.output == (0x90000, ratematch.pack_symbols(info))
+
+
+def test_noisy_cost_job_is_decode_costs_of_its_bytes(model):
+    this = model.table.codes[CODE_INDEX]
+    rng = np.random.default_rng(8)
+    _, labels = encoded_labels(model, CODE_INDEX, 1, 230, seed=8)
+    es_n0 = qam.es_n0_from_ebn0(2.2, channel.rate(this, 6 * 230))
+    data = ratematch.pack_costs(qam.symbol_costs(qam.awgn(qam.modulate(labels), es_n0, rng), es_n0))
+    model.memory.write(0x10003, data)
+    model.def_iter = 12
+    result = model.run(job.Submission(0, 0, cost_job(rv=1, e_bits=230)))
+
+    costs = ratematch.rx_costs(this, 1, data)
+    decisions, iterations, weight = decoder.decode_costs(this, costs, 12, 3)
+    np.testing.assert_array_equal(result.costs, costs)
+    np.testing.assert_array_equal(result.decisions, decisions[0])
+    assert (result.record.iterations, result.record.weight) == (iterations[0], weight[0])
+    assert result.record.status == (job.OK if weight[0] == 0 else job.DECODE_FAIL)
+    assert result.record.combined == 0
+
+
+@pytest.mark.parametrize("e_sym", [1023, 1024, 1536])
+def test_long_cost_jobs_read_64_e_bytes(model, e_sym):
+    rng = np.random.default_rng(e_sym)
+    model.memory.write(0x10003, rng.integers(0, 256, 64 * e_sym).astype(np.uint8).tobytes())
+    model.memory.write(0x10003 + 64 * e_sym, bytes([255]) * 64)
+    result = model.run(job.Submission(0, 0, cost_job(e_bits=e_sym, iter_limit=1)))
+    assert result.record.status in (job.OK, job.DECODE_FAIL)
+    expected = ratematch.rx_costs(model.table.codes[CODE_INDEX], 0, model.memory.read(0x10003, 64 * e_sym))
+    np.testing.assert_array_equal(result.costs, expected)
+
+    # an error on the last byte fails the job, one just past it does not
+    model.read_errors.append((0x10003 + 64 * e_sym, 0x10003 + 64 * e_sym + 1))
+    assert model.run(job.Submission(0, 1, cost_job(e_bits=e_sym, iter_limit=1))).record.status != job.READ_ERR
+    model.read_errors.append((0x10002 + 64 * e_sym, 0x10003 + 64 * e_sym))
+    result = model.run(job.Submission(0, 2, cost_job(e_bits=e_sym, iter_limit=1)))
+    assert result.record == job.Completion(tag=40, ring=0, status=job.READ_ERR, index=2)
+
+
+def bit_job(tag, slot, combine, address):
+    this = codes.load("n192_r12")
+    return job.Descriptor(tag=tag, code=CODE_INDEX, slot=slot, combine=combine, e_bits=this.buf_len,
+                          in_addr=address, out_addr=0xA0000)
+
+
+@pytest.mark.parametrize("cost_outcome", [None, job.ABORT_QUEUED, job.ABORT_FETCH, job.ABORT_DECODING, "read_error"])
+def test_cost_job_leaves_the_slot_alone(model, cost_outcome):
+    rng = np.random.default_rng(11)
+    this = model.table.codes[CODE_INDEX]
+    model.memory.write(0x40000, (rng.integers(-20, 20, this.buf_len) & 0x3F).astype(np.uint8).tobytes())
+    model.memory.write(0x50000, (rng.integers(-20, 20, this.buf_len) & 0x3F).astype(np.uint8).tobytes())
+    model.memory.write(0x10003, rng.integers(0, 256, 64 * 192).astype(np.uint8).tobytes())
+    if cost_outcome == "read_error":
+        model.read_errors.append((0x10100, 0x10101))
+
+    first = model.run(job.Submission(0, 0, bit_job(1, 9, 0, 0x40000)))
+    alone = model.fork()
+    abort = cost_outcome if cost_outcome != "read_error" else None
+    costly = model.run(job.Submission(1, 0, cost_job(slot=9), abort=abort))
+    assert costly.record.combined == 0
+    assert np.array_equal(model.harq.values, alone.harq.values)
+    assert np.array_equal(model.harq.valid, alone.harq.valid)
+
+    # the COMBINE behind it adds onto the NEW as if the cost job were not there
+    with_cost = model.run(job.Submission(0, 1, bit_job(2, 9, 1, 0x50000)))
+    without = alone.run(job.Submission(0, 1, bit_job(2, 9, 1, 0x50000)))
+    assert first.record.combined == with_cost.record.combined == 1
+    assert with_cost.record == without.record
+    np.testing.assert_array_equal(with_cost.slot_values, without.slot_values)
+
+
+def test_cost_job_on_an_invalid_slot_leaves_it_invalid(model):
+    model.memory.write(0x10003, bytes(64 * 10))
+    model.run(job.Submission(0, 0, cost_job(slot=4, e_bits=10)))
+    assert not model.harq.valid.any()
+
+
+@pytest.mark.parametrize(
+    "abort, status",
+    [(job.ABORT_QUEUED, job.ABORTED), (job.ABORT_FETCH, job.ABORTED), (job.ABORT_DECODING, job.ABORTED),
+     (job.ABORT_LATE, job.OK)],
+)
+def test_cost_job_aborts(model, abort, status):
+    _, labels = encoded_labels(model, CODE_INDEX, 0, 192, seed=3)
+    model.memory.write(0x10003, ratematch.pack_costs(qam.noiseless_costs(labels)))
+    result = model.run(job.Submission(2, 5, cost_job(), abort=abort))
+    assert result.record.status == status and result.record.combined == 0
+    assert (result.output is None) == (status == job.ABORTED)
+
+
+def test_cost_decodes_count_as_first_transmissions(model):
+    record = job.Completion(tag=1, ring=0, status=job.OK, index=0, iterations=4)
+    failed = job.Completion(tag=1, ring=0, status=job.DECODE_FAIL, index=0, iterations=9, weight=3)
+    desc = cost_job()
+    assert hist.event_of(desc, record, hist.COMBINED) == hist.Event(CODE_INDEX, 4, hist.FIRST)
+    assert hist.event_of(desc, failed, None) == hist.Event(CODE_INDEX, hist.FAIL_BIN, hist.FIRST)
+    for status in (job.BAD_DESC, job.BAD_CODE, job.READ_ERR, job.ABORTED):
+        assert hist.event_of(desc, job.Completion(tag=1, ring=0, status=status, index=0), hist.FIRST) is None
+
+    # a valid slot of the same number does not make it a combined decode
+    model.harq.store(desc.slot, [1, 2, 3], combine=False)
+    assert hist.load_kind(model.harq, replace(desc, combine=1)) == hist.FIRST

@@ -48,7 +48,6 @@ def model():
 @pytest.mark.parametrize(
     "fields, status",
     [
-        (dict(op=2), job.BAD_DESC),
         (dict(op=3), job.BAD_DESC),
         (dict(iter_limit=31), job.BAD_DESC),
         (dict(e_bits=0), job.BAD_DESC),
@@ -171,7 +170,7 @@ def test_iteration_limit_from_def_iter():
 
 def test_register_reset_values_and_masks():
     regs = Registers()
-    assert regs.read(job.ID) == 0x4B4C0103
+    assert regs.read(job.ID) == 0x4B4C0104
     assert regs.read(job.STATUS) == 1
     assert regs.read(job.DEF_ITER) == 10 and regs.read(job.CNP_OFFSET) == 3
     assert regs.read(job.IRQ_COALESCE) == 1 and regs.read(job.CPL_SIZE) == 1
@@ -202,9 +201,9 @@ def test_ring_registers_locked_while_enabled():
 
 
 def program(regs, index, code, count=None, cnp=None):
-    """Loads a code into table slot index through the registers and commits it. CODE_COUNT is
-    left alone for a code whose count is 0, unless a count is given, and CODE_CNP is the code's
-    own unless cnp is given."""
+    """Loads a code into table slot index through the registers, commits it and returns VALID,
+    BUSY and REASON of CODE_STATUS. CODE_COUNT is left alone for a code whose count is 0, unless
+    a count is given, and CODE_CNP is the code's own unless cnp is given."""
     regs.write(job.CODE_SEL, index)
     dim, rm, k0_01, k0_23, entries = job.code_register_values(code)
     for address, value in ((job.CODE_DIM, dim), (job.CODE_RM, rm), (job.CODE_K0_01, k0_01), (job.CODE_K0_23, k0_23)):
@@ -215,7 +214,7 @@ def program(regs, index, code, count=None, cnp=None):
     for entry, value in enumerate(entries):
         regs.write(job.entry_address(entry), value)
     regs.write(job.CODE_CTRL, job.CODE_COMMIT)
-    return regs.read(job.CODE_STATUS)
+    return regs.read(job.CODE_STATUS) & 0xFF
 
 
 def test_code_commit_reasons():
@@ -236,6 +235,6 @@ def test_commit_while_valid_is_refused_and_code_kept():
     regs.write(job.CODE_DIM, 0)
     assert regs.read(job.CODE_DIM) == dim
     regs.write(job.CODE_CTRL, job.CODE_COMMIT)
-    assert regs.read(job.CODE_STATUS) == 1 | codes.BUSY << 4
+    assert regs.read(job.CODE_STATUS) == 1 | codes.BUSY << 4 | 0xF << 8
     regs.write(job.CODE_CTRL, job.CODE_INVALIDATE)
     assert regs.read(job.CODE_VALID) == 0

@@ -130,8 +130,8 @@ def test_cnp_word_and_file_keys():
 
 
 # registers
-def test_id_is_minor_3():
-    assert job.Registers().read(job.ID) == 0x4B4C0103
+def test_id_is_minor_4():
+    assert job.Registers().read(job.ID) == 0x4B4C0104
 
 
 def test_code_cnp_register_fields_and_selection():

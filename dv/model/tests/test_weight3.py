@@ -352,7 +352,7 @@ def test_float_reference_converges_on_weight3():
 # registers
 def test_id_and_entry_addresses():
     regs = job.Registers()
-    assert regs.read(job.ID) == 0x4B4C0103 == hist.ID_VALUE
+    assert regs.read(job.ID) == 0x4B4C0104 == hist.ID_VALUE
     assert [job.entry_address(e) for e in (0, 47, 48, 71)] == [0x100, 0x1BC, 0x300, 0x35C]
     assert job.entry_index(0x1C0) is None and job.entry_index(0x360) is None
     assert job.entry_index(0x2FC) is None and job.entry_index(0x300) == 48
