@@ -882,3 +882,222 @@ ports:
 * ``tems_output_from_r`` looks at the first layer of the first iteration
   only. Later layers use R too, but whether a frame hit them there is not
   counted.
+
+Symbol-cost tests
+-----------------
+
+The tests in ``dv/top/qam_tests.py`` (``dv/top/test_top_qam.py``) post decode
+jobs with OP = 2, whose input is 64 cost bytes per received 64-QAM symbol,
+through the same testbench as the other top-level tests. The job model
+predicts each of them from the input bytes by the rules of the interface
+specification, section "Symbol costs" (``klmodel.ratematch.rx_costs`` and
+``klmodel.decoder.decode_costs``). The costs come from the model's 64-QAM
+channel (``klmodel.qam``): the sent bits of a redundancy version are grouped
+six at a time into Gray labels, sent over AWGN at a given Es/N0 and turned
+into quantized costs with the best label at 0. Where a frame must end in a
+given way, the test draws frames until the model decodes one that way, as the
+other tests do. Every input buffer starts at an odd byte address.
+
+Es/N0 points are chosen per code from a model scan at 10 iterations, from
+the first frames that converge to nearly none failing. The waterfall of these
+short codes is about a dB wide, so the points are half a dB apart.
+
+=================  ==========================
+Code               Es/N0 points (dB)
+=================  ==========================
+n192_r12           10.5, 11.0, 11.5, 12.5
+t_n192_r12         10.5, 11.0, 11.5, 12.5
+w3_n192_r12        11.5, 12.0, 12.5, 13.5
+n384_r13           7.5, 8.0, 8.5, 9.5
+n384_r56           17.0, 17.5, 18.0, 19.0
+t_n384_r56_w3      17.0, 17.5, 18.0, 19.0
+t_n384_r56_ps      17.5, 18.0, 18.5, 19.5
+=================  ==========================
+
+Some frames use "hot" costs, which are the channel's costs times 4 and
+saturated at 255, so that most wrong labels sit near 255 and a repeated
+symbol saturates its sums. Note that the testbench programs codes with its
+own check of CODE_STATUS, which expects the ALIGNED bits of the code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Test
+     - Stimulus
+     - Checked
+   * - QamDecodeTest
+     - ID, then CODE_STATUS of n192_r12, w3_n192_r12, t_n192_r12, n384_r13
+       and n288_r23 (RV 0 aligned, RVs 1 to 3 not), and of an entry before
+       its commit, after it and after INVALIDATE. Two cost frames of each of
+       n192_r12, w3_n192_r12 and t_n192_r12 at ITER 3, one at the second
+       Es/N0 point with E below the buffer and one at the fourth with E equal
+       to it, a hot n384_r13 frame with E of twice the buffer plus 7 and an
+       n192_r12 frame of E = 1,030, over four rings. Then a bit-LLR NEW on
+       slot 17, a cost job naming slot 17 and a COMBINE on slot 17 on one
+       ring. Then the refused descriptors below among a good cost job, an
+       encode of n384_r13 and of t_n192_r12 and a cost decode of each
+       output's labels with noise-free costs (0 for the sent label, 255 for
+       the others), and last the histogram check below.
+     - Every record and output equal to the model, and at least one frame
+       needs a second iteration. ID reads 0x4B4C0104. CODE_STATUS reads
+       VALID with ALIGNED set for exactly the RVs whose k0 is a multiple of
+       6, and 0 before the commit and after INVALIDATE. The COMBINE adds
+       onto the NEW as the model gives without the cost job, and SLOT_VALID
+       equals the model's. No refused descriptor has any of its input read.
+       Every round trip is OK after one iteration with the encoded
+       information as output.
+   * - QamErrorTest
+     - A cost load of three times the buffer, held by a slow region, reset
+       in mid-fetch with the memory reset too, and a CODE_STATUS read
+       offered in the first cycle after reset, then two cost frames and a
+       bit frame. Then SLVERR on a byte in the middle of a cost fetch with a
+       cost job behind it. An abort 200 cycles after a cost fetch started,
+       while a slow region holds its end. An abort 1,500 cycles after the
+       input of a 30-iteration cost frame arrived, beside a w3_n192_r12
+       frame. INVALIDATE of a code 300 cycles after a 3-iteration cost job's
+       input arrived, and a cost descriptor on it. Last, bit and cost frames
+       of n192_r12 and w3_n192_r12 in turn on one ring at a 200-cycle read
+       latency with no backpressure.
+     - The read answers 0 and the frames after the reset equal the model.
+       READ_ERR with COMBINED = 0, and the job behind it decodes. ABORTED
+       with COMBINED = 0 for both aborts, and the frame beside decodes.
+       CODE_STATUS reads BUSY after the INVALIDATE, the later descriptor gets
+       BAD_CODE and BUSY clears once the job has left. Every record equal to
+       the model.
+   * - QamDecodeSweepTest (``make test-slow``)
+     - Four cost frames of each of n192_r12, w3_n192_r12, t_n192_r12,
+       t_n384_r56_ps, n384_r13 and n384_r56, one at each Es/N0 point, on four
+       rings with random RV and ITER (0, 3 or 6). A third of them have E of
+       half to all of the buffer, a third E of one to three buffers, and
+       every fifth is hot. Then half the buffer of n384_r13 noise-free and 40
+       all-zero symbols of n384_r56.
+     - Every frame equal to the model, with both OK and DECODE_FAIL among
+       them.
+   * - QamLongJobTest (``make test-slow``)
+     - Cost jobs of E = 1,023 on n192_r12, 1,024 on t_n384_r56_w3 and 1,536
+       on n192_r12, which read 65,472, 65,536 and 98,304 bytes and wrap the
+       buffer several times, 6 dB below each code's first point.
+     - Every record and output equal to the model.
+   * - QamInterleaveTest (``make test-slow``)
+     - At a 200-cycle read latency with no backpressure, four n192_r12
+       frames of 4 iterations on one ring, cost, bit, cost, bit, then bit,
+       cost, bit, cost. Then nine frames alternating cost and bit over
+       n192_r12, w3_n192_r12 and t_n192_r12, with 3 to 5 iterations.
+     - Every frame equal to the model. The cycles of the stream are logged.
+   * - QamEncodeTest (``make test-slow``)
+     - The round trip of QamDecodeTest on every accepted test code with an
+       aligned RV.
+     - As in QamDecodeTest.
+   * - QamAcceptanceTest (``make test-slow``)
+     - 100 cost frames of n192_r12, n384_r13, w3_n192_r12 and t_n384_r56_w3
+       at four Es/N0 points each, on four rings, with random RV and an E of
+       half to twice the buffer, at the default ITER of 10, run in seven
+       shards as the other acceptance runs
+       (``test_qam_acceptance_100_frames[0]`` to ``[6]``).
+     - Every frame's output bits, ITERATIONS and SYNDROME_WEIGHT equal to the
+       model's. ``test_qam_acceptance_shards_cover_every_frame`` (in ``make
+       test``) checks that the shards take each frame exactly once.
+   * - QamThroughputTest (``make test-slow``)
+     - 24 back-to-back n192_r12 cost frames on one ring that run 6
+       iterations and fail, with a 200-cycle read latency and no
+       backpressure.
+     - Cycles per frame from the completion at a quarter of the stream to
+       the one at three quarters, at most 3,600.
+
+The refused descriptors of QamDecodeTest are OP 3, OP 2 with COMBINE 1, with
+E = 0, with E = 1,537 and with ITER 31, OP 2 on RV 1 of n288_r23 (k0 = 401),
+the same on an invalid code entry, and E = 1,537 on an invalid entry. The
+model gives BAD_DESC for all but the unaligned RV on the invalid entry, which
+is BAD_CODE.
+
+The histogram check of QamDecodeTest programs n192_r12 into a spare entry,
+clears its counters and sets HIST_CTRL to ENABLE with FILTER 1 (first
+transmissions). A cost decode on the entry must then add 1 to the bin of its
+outcome. With FILTER 2 (combined decodes) a second cost decode must leave
+every bin of the entry as it was.
+
+The cover points below are counted in every top-level run. They come from
+what the testbench sends and sees at the ports and from the model's view of
+each matched job, except the last five, which the tests count when their own
+check of that case has passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Point
+     - Counted when
+     - Test
+   * - ``cost_frame_ems``, ``cost_frame_weight3``, ``cost_frame_tems``
+     - A cost decode (OK or DECODE_FAIL) matched the model on an EMS code of
+       column weight 2, on a code with a weight-3 information column, or on
+       a T-EMS code.
+     - QamDecodeTest
+   * - ``cost_unsent_all_zero``
+     - A matched cost decode has a symbol, other than a shortened one, on
+       which no received symbol landed, so its 64 costs are all 0.
+     - QamDecodeTest
+   * - ``cost_punctured_shortened``
+     - A matched cost decode of a code with P > 0 and S > 0.
+     - QamDecodeTest
+   * - ``cost_repeat_saturates``
+     - A matched cost decode has a label whose sum over the repeats of its
+       symbol is above 255 before the clamp.
+     - QamDecodeTest
+   * - ``cost_fetch_over_64k``
+     - A matched cost decode read 65,536 bytes or more.
+     - QamDecodeTest
+   * - ``cost_input_unaligned``
+     - A matched cost decode whose IN_ADDR is not a multiple of 16.
+     - QamDecodeTest
+   * - ``cost_refused_unaligned_rv``
+     - A cost descriptor on a valid code got BAD_DESC, and k0 of its RV is
+       not a multiple of 6.
+     - QamDecodeTest
+   * - ``cost_job_on_held_slot``
+     - A cost descriptor is read while a bit-LLR job on the slot it names is
+       in the block.
+     - QamDecodeTest
+   * - ``cost_load_beside_bit_decode``, ``bit_load_beside_cost_decode``
+     - The fetch of a job of one kind starts while a job of the other kind
+       has all its input and has not started its output.
+     - QamErrorTest
+   * - ``cost_fetch_slverr_mid``
+     - A cost fetch gets SLVERR on a beat after its first good beat and
+       before its last.
+     - QamErrorTest
+   * - ``abort_cost_fetch``, ``abort_cost_decoding``
+     - ABORT names a cost job whose fetch has started and not ended, or one
+       whose input has all arrived and whose output has not started.
+     - QamErrorTest
+   * - ``code_aligned_partial``
+     - CODE_STATUS of a valid code reads some ALIGNED bits set and some
+       clear, as the test expected.
+     - QamDecodeTest
+   * - ``cost_invalidate_in_use``
+     - CODE_STATUS reads BUSY after INVALIDATE of a code that a cost job
+       uses.
+     - QamErrorTest
+   * - ``cost_reset_mid_load``
+     - Reset is asserted while a cost fetch is held open.
+     - QamErrorTest
+   * - ``cost_round_trip``
+     - A noise-free cost decode of encoded labels was OK after one iteration
+       with the encoded information.
+     - QamDecodeTest
+   * - ``cost_hist_first_counted``, ``cost_hist_filtered_out``
+     - A cost decode was counted under FILTER 1, or left every bin as it was
+       under FILTER 2.
+     - QamDecodeTest
+
+The symbol-cost tests leave the following to other benches or do not see it
+at the ports:
+
+* Which decoder slot or LLR context a job takes is not visible, so the
+  overlap of loads with both decoder slots is shown only by the two
+  ``_beside_`` points and by the records.
+* That a cost job waits for no slot is seen only through the order of the
+  records and SLOT_VALID, not through its timing.
+* A reset in mid-load is followed by fresh jobs only, so state that the
+  interrupted load left is checked through their results.

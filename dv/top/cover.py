@@ -48,6 +48,31 @@ TEMS_POINTS = [
     "row_weight_22_then_3",
 ]
 
+# counted from what the symbol-cost tests send and see, and from the model's view of each matched job
+COST_POINTS = [
+    "cost_frame_ems",
+    "cost_frame_weight3",
+    "cost_frame_tems",
+    "cost_unsent_all_zero",
+    "cost_punctured_shortened",
+    "cost_repeat_saturates",
+    "cost_fetch_over_64k",
+    "cost_input_unaligned",
+    "cost_refused_unaligned_rv",
+    "cost_job_on_held_slot",
+    "cost_load_beside_bit_decode",
+    "bit_load_beside_cost_decode",
+    "cost_fetch_slverr_mid",
+    "abort_cost_fetch",
+    "abort_cost_decoding",
+    "cost_invalidate_in_use",
+    "cost_reset_mid_load",
+    "cost_round_trip",
+    "cost_hist_first_counted",
+    "cost_hist_filtered_out",
+    "code_aligned_partial",
+]
+
 POINTS = [
     "punctured_all_zero_llrs",
     "shortened_bit_exact",
@@ -72,7 +97,12 @@ POINTS = [
     *LAYER_POINTS,
     *TEMS_POINTS,
     *SLOT_POINTS,
+    *COST_POINTS,
 ]
+
+COSTS = job.COSTS
+SYMBOL_BYTES = 64
+LONG_FETCH_BYTES = 1 << 16
 
 ID_DESC = 0
 ID_LLR = 1
@@ -133,6 +163,43 @@ def decoded_frame_points(code, expected):
             points.append("tems_row_above_12")
         if expected.slot_values is not None and tems_outputs_from_r(code, ratematch.to_soft(code, expected.slot_values)):
             points.append("tems_output_from_r")
+    return points
+
+
+def cost_frame_points(code, desc, expected, data):
+    """Points that a matched symbol-cost job hits, from its input bytes and the model's record."""
+    points = []
+    record = expected.record
+    if record.status == job.BAD_DESC and code is not None and code.k0[desc.rv] % 6:
+        points.append("cost_refused_unaligned_rv")
+    if record.status not in (job.OK, job.DECODE_FAIL):
+        return points
+
+    if is_tems(code):
+        points.append("cost_frame_tems")
+    elif np.any(np.bincount([entry[1] for entry in code.entries], minlength=code.nb)[: code.nb - code.mb] == 3):
+        points.append("cost_frame_weight3")
+    else:
+        points.append("cost_frame_ems")
+    if code.punct and code.shorten:
+        points.append("cost_punctured_shortened")
+    if len(data) >= LONG_FETCH_BYTES:
+        points.append("cost_fetch_over_64k")
+    if desc.in_addr % BEAT:
+        points.append("cost_input_unaligned")
+
+    # the sums before the clamp, so that a repeat which reaches 255 exactly does not count
+    received = np.frombuffer(bytes(data), dtype=np.uint8).reshape(-1, SYMBOL_BYTES).astype(np.int64)
+    length = code.n - code.punct - code.shorten
+    target = ratematch.buffer_symbols(code)[(code.k0[desc.rv] // 6 + np.arange(len(received))) % length]
+    sums = np.zeros((code.n, SYMBOL_BYTES), dtype=np.int64)
+    np.add.at(sums, target, received)
+    if sums.max() > ratematch.COST_LIMIT:
+        points.append("cost_repeat_saturates")
+    landed = np.zeros(code.n, dtype=bool)
+    landed[target] = True
+    if np.any(~landed & ~code.shortened_mask()):
+        points.append("cost_unsent_all_zero")
     return points
 
 
@@ -208,12 +275,14 @@ class JobTrace:
         if self.code is None:
             return 0, 0
         length = self.desc.e_bits if self.desc.op == job.DECODE else job.info_bytes(self.code)
+        if self.desc.op == COSTS:
+            length = SYMBOL_BYTES * self.desc.e_bits
         return self.desc.in_addr, self.desc.in_addr + length
 
     def output_range(self):
         if self.code is None:
             return 0, 0
-        if self.desc.op == job.DECODE:
+        if self.desc.op in (job.DECODE, COSTS):
             length = job.info_bytes(self.code)
         else:
             length = ratematch.packed_length(self.desc.e_bits)
@@ -305,6 +374,13 @@ class CoverMonitor:
                 self.cover.hit("abort_fetch")
             elif self.slot_holder(trace) is not None:
                 self.cover.hit("abort_slot_wait")
+        for trace in self.active:
+            if trace.desc.tag != tag or trace.done is not None or trace.desc.op != COSTS or trace.code is None:
+                continue
+            if trace.fetch_start is not None and not trace.fetch_done:
+                self.cover.hit("abort_cost_fetch")
+            elif trace.fetch_done and trace.output_start is None:
+                self.cover.hit("abort_cost_decoding")
 
     def slot_holder(self, trace):
         """The latest job read before this one that still holds or waits for the same slot."""
@@ -329,6 +405,7 @@ class CoverMonitor:
         trace.fetch_bursts += 1
         if trace.fetch_start is None:
             trace.fetch_start = cycle
+            self.beside_other_kind(trace)
             if arid == ID_LLR:
                 previous, self.last_fetch_code = self.last_fetch_code, trace.code
                 if previous is not None and row_weights(trace.code)[0] == 3:
@@ -336,6 +413,17 @@ class CoverMonitor:
                         self.cover.hit("row_weight_12_then_3")
                     if row_weights(previous)[1] == 22:
                         self.cover.hit("row_weight_22_then_3")
+
+    def beside_other_kind(self, trace):
+        """A load of one input kind that starts while a job of the other kind has its input in and
+        its output not yet started, so is in or waiting for a decoder slot."""
+        kinds = {job.DECODE: COSTS, COSTS: job.DECODE}
+        other = kinds.get(trace.desc.op)
+        if other is None:
+            return
+        if any(item is not trace and item.desc.op == other and item.done is None and item.fetch_done
+               and item.output_start is None for item in self.active):
+            self.cover.hit("cost_load_beside_bit_decode" if trace.desc.op == COSTS else "bit_load_beside_cost_decode")
 
     def descriptor_read(self, start, end, cycle):
         rings = self.env.software.rings
@@ -364,6 +452,10 @@ class CoverMonitor:
                                            for other in self.pending[lower]):
                 self.cover.hit(PREEMPT_POINTS[trace.ring])
                 break
+        if trace.desc.op == COSTS and trace.code is not None:
+            if any(other.holds_slot and other.done is None and other.desc.slot == trace.desc.slot
+                   for other in self.active if other is not trace):
+                self.cover.hit("cost_job_on_held_slot")
         if trace.holds_slot and trace.desc.combine:
             holder = self.slot_holder(trace)
             if holder is not None:
@@ -394,7 +486,11 @@ class CoverMonitor:
             trace.fetch_ok_beats += 1
         elif rid == ID_LLR and trace.fetch_ok_beats and not holds_last and response not in trace.fetch_errors:
             trace.fetch_errors.add(response)
-            self.cover.hit("llr_fetch_slverr_mid" if response == SLVERR else "llr_fetch_decerr_mid")
+            if trace.desc.op == COSTS:
+                if response == SLVERR:
+                    self.cover.hit("cost_fetch_slverr_mid")
+            else:
+                self.cover.hit("llr_fetch_slverr_mid" if response == SLVERR else "llr_fetch_decerr_mid")
 
     def on_aw(self, awid, address, beats, cycle):
         if awid == ID_CPL:

@@ -14,7 +14,16 @@ from pyuvm import uvm_agent, uvm_component, uvm_driver, uvm_env, uvm_scoreboard,
 
 from axi_checker import AxiChecker
 from axi_memory import Cycles, KlMemory, random_pause
-from cover import STATUS_POINTS, Cover, CoverMonitor, combine_points, decoded_frame_points
+from cover import (
+    COSTS,
+    SYMBOL_BYTES,
+    STATUS_POINTS,
+    Cover,
+    CoverMonitor,
+    combine_points,
+    cost_frame_points,
+    decoded_frame_points,
+)
 from klmodel import job, ratematch
 from klmodel.encoder import encode
 from klmodel.job import Completion
@@ -234,6 +243,11 @@ class Scoreboard(uvm_scoreboard):
             points = list(getattr(expected, "cover", ()))
             if item.submission.descriptor.op == job.DECODE and item.code is not None:
                 points += decoded_frame_points(item.code, expected)
+            desc = item.submission.descriptor
+            if desc.op == COSTS and self.memory is not None:
+                decoded = expected.record.status in (job.OK, job.DECODE_FAIL)
+                data = bytes(self.memory.read(desc.in_addr, SYMBOL_BYTES * desc.e_bits)) if decoded else b""
+                points += cost_frame_points(item.code, desc, expected, data)
             for point in points:
                 self.cover.hit(point)
 
@@ -242,7 +256,7 @@ class Scoreboard(uvm_scoreboard):
         for item, expected in zip(jobs, results):
             record = found.get(id(item))
             desc = item.submission.descriptor
-            if record is None or desc.op != job.DECODE or record.status != job.OK:
+            if record is None or desc.op not in (job.DECODE, COSTS) or record.status != job.OK:
                 continue
             code = item.code
             length = job.info_bytes(code)

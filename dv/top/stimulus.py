@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from klmodel import channel, ratematch
+from klmodel import channel, qam, ratematch
 from klmodel.encoder import encode
 
 
@@ -53,3 +53,30 @@ class Layout:
 
     def skip_to(self, address):
         self.next = max(self.next, address)
+
+
+# symbol costs of 64-QAM
+def sent_labels(code, rv, e_symbols, codeword):
+    """Labels of the first E symbols of a redundancy version, bit i of label j being sent bit 6 j + i."""
+    return qam.labels_from_bits(sent_bits(code, rv, 6 * e_symbols, codeword))
+
+
+def cost_bytes(costs):
+    return ratematch.pack_costs(np.clip(np.asarray(costs), 0, ratematch.COST_LIMIT))
+
+
+def noisy_costs(labels, esn0_db, rng):
+    received = qam.awgn(qam.modulate(labels), esn0_db, rng)
+    return qam.symbol_costs(received, esn0_db)
+
+
+def qam_frame(code, rv, e_symbols, esn0_db, rng):
+    """A random codeword sent as E 64-QAM symbols of one redundancy version, and its cost bytes."""
+    info = random_info(code, rng)
+    codeword = encode(code, info)
+    labels = sent_labels(code, rv, e_symbols, codeword)
+    return info, codeword, cost_bytes(noisy_costs(labels, esn0_db, rng))
+
+
+def noiseless_cost_bytes(labels):
+    return cost_bytes(qam.noiseless_costs(labels))
