@@ -71,11 +71,34 @@ def decode(code, llr, iter_limit):
     llr = np.asarray(llr, dtype=np.float64)
     if llr.ndim == 2:
         llr = llr[None]
-    frames = llr.shape[0]
+    return _run(code, channel_probabilities(llr, code.shortened_mask()), iter_limit)
+
+
+def decode_likelihoods(code, likelihoods, iter_limit):
+    """Layered sum-product from symbol probabilities (frames, N, 64), such as exact 64-QAM ones.
+
+    Each VN's row is scaled to sum to 1, and shortened VNs are pinned to 0.
+    Unsent VNs should be given equal probabilities.
+    """
+    p = np.array(likelihoods, dtype=np.float64)
+    if p.ndim == 2:
+        p = p[None]
+    if p.ndim != 3 or p.shape[1:] != (code.n, Q):
+        raise ValueError(f"likelihoods must have shape (frames, {code.n}, 64)")
+    total = p.sum(axis=-1, keepdims=True)
+    if np.any(p < 0) or np.any(total <= 0):
+        raise ValueError("likelihoods must be non-negative with a positive sum for every VN")
+    p /= total
+    shorten = code.shortened_mask()
+    p[:, shorten] = 0.0
+    p[:, shorten, 0] = 1.0
+    return _run(code, p, iter_limit)
+
+
+def _run(code, p_ch, iter_limit):
+    frames = p_ch.shape[0]
     layers = code.layers()
     shorten = code.shortened_mask()
-
-    p_ch = channel_probabilities(llr, shorten)
     halves = code.vn_halves()
     messages = np.full((frames, code.slots, Q), 1.0 / Q)
 

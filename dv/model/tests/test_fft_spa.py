@@ -2,7 +2,7 @@
 import numpy as np
 import pytest
 
-from klmodel import channel, code as codes, fft_spa, gf, galois_ref
+from klmodel import channel, code as codes, fft_spa, gf, galois_ref, qam
 
 
 def test_check_node_equals_direct_convolution():
@@ -57,3 +57,37 @@ def test_noise_free_frames_decode_in_one_iteration(name):
 
 def test_noisy_frames_converge():
     check_float_convergence(codes.load("n192_r12"), 60, 2.5, 83, 3)
+
+
+def test_likelihoods_from_llrs_decode_as_the_llrs():
+    this = codes.load("n384_r13")
+    rng = np.random.default_rng(86)
+    words = galois_ref.random_codewords(this, 6, rng)
+    llr = channel.transmit(words, 1.0, channel.rate(this), rng)
+    llr[:, this.punctured_mask()] = 0.0
+    expected = fft_spa.decode(this, llr, 8)
+    # the shortened VNs are pinned, so what they are given does not matter
+    seen = fft_spa.decode_likelihoods(this, 3.0 * fft_spa.channel_probabilities(llr), 8)
+    for want, got in zip(expected, seen):
+        np.testing.assert_array_equal(got, want)
+    assert expected[1].max() > 1
+
+
+def test_exact_qam_likelihoods_converge():
+    this = codes.load("n192_r12")
+    rng = np.random.default_rng(87)
+    words = galois_ref.random_codewords(this, 30, rng)
+    es_n0 = qam.es_n0_from_ebn0(6.0, channel.rate(this))
+    likelihoods = qam.symbol_likelihoods(qam.awgn(qam.modulate(words), es_n0, rng), es_n0)
+    decisions, iterations, weight = fft_spa.decode_likelihoods(this, likelihoods, 20)
+    assert np.array_equal(weight, galois_ref.syndrome_weight(this, decisions))
+    assert np.count_nonzero(np.any(decisions != words, axis=1)) <= 2
+    assert iterations.max() > 1
+
+
+def test_likelihood_limits_are_checked():
+    this = codes.load("n192_r12")
+    with pytest.raises(ValueError):
+        fft_spa.decode_likelihoods(this, np.zeros((this.n, 64)), 3)
+    with pytest.raises(ValueError):
+        fft_spa.decode_likelihoods(this, np.ones((this.n, 32)), 3)
