@@ -684,7 +684,9 @@ A cost load writes one VN per transfer. The first write of a VN since the
 load's start is a plain write of both words and sets the VN's written flag. A
 later write of the same VN comes from repetition, so kl_layer reads both
 words, adds the new costs label by label with saturation at 255 and writes
-them back. ``ctx_start`` of a cost load clears the context's 384 written flags,
+them back. A plain write takes two cycles and a read-modify-write four, and a
+received symbol takes at least four cycles to arrive as four bus beats, so the
+port keeps up with the fetch. ``ctx_start`` of a cost load clears the context's 384 written flags,
 and a read of a VN whose flag is clear gives all-zero costs. No RAM is ever
 cleared, as in the staging buffer. The rate matcher waits for
 ``cost_wr_idle`` before it answers the load, so the last write has landed
@@ -706,14 +708,15 @@ Back end, T-EMS row       13      5
 
 The six phases are all different, so the two paths of a slot never read its
 context in the same cycle, and ``kl_ram_phases_apart`` checks the word-1 reads
-at elaboration as well. A RAM's read data changes with the next read of the
-other path, so each path keeps the word it read in a holding register per
-bank, about 8 kbit over both paths and 16 banks. Every cycle a path takes a
-32-bit slice (four costs) from each register, forces it to 0 when the VN was
-never written, and the rotator brings it to its lane. The rotators therefore
-carry four costs a lane a cycle (or the 48-bit LLR word of a bit slot), not
-whole 256-bit words. Beat b carries labels 4b to 4b+3, so word 0 serves beats
-0 to 7 and word 1 beats 8 to 15.
+at elaboration as well. A word of a VN that was never written is forced to 0
+as it leaves the RAM. Beat b carries labels 4b to 4b+3, so word 0 serves beats
+0 to 7 and word 1 beats 8 to 15. A RAM's read data changes with the next read
+of the other path, so each path sends the word's first 32-bit slice (four
+costs) straight on and keeps the other seven in a holding register of 224
+bits per bank, which shifts one slice out a cycle. That makes 7,168 bits of
+holding registers over both paths and 16 banks. A rotator of 32 bits a lane
+beside the LLR rotator brings the slices to their lanes, so no 256-bit word is
+ever rotated.
 
 kl_intrinsic takes ``in_costs`` with the control word on beat 0 and holds it
 for the edge slot. In a cost slot it passes the four costs of beat b through
@@ -1394,7 +1397,7 @@ fetch costs nothing. The top level adds one cycle to each slot's period,
 because kl_jobq picks a decode only once a slot is idle and registers the
 request. The rest is the offset.
 
-The testbench writes the first two LLR contexts a few dozen cycles apart, and
+The testbench writes the first two contexts a few dozen cycles apart, and
 on n192_r12 the second slot starts 20 cycles after the first. The rate matcher
 loads one frame after the other, so at the top level the second slot starts
 288 cycles after the first on n192_r12 and 469 cycles on w3_c1. The first

@@ -711,9 +711,10 @@ symbols.
      - High
      - The DMA request length and the rate matcher's byte count are 17 bits
        (``DMA_LEN_BITS``), so kl_dma is a changed unit.
-     - Top-level cost jobs with E = 1,023, 1,024 and 1,536 symbols on a code
-       whose buffer they exceed, against the model, and kl_dma reads of
-       65,535, 65,536, 65,537 and 98,304 bytes at unaligned starts
+     - Top-level ``QamLongJobTest`` (``make test-slow``), cost jobs of
+       E = 1,023, 1,024 and 1,536 symbols on codes whose buffer they exceed,
+       against the model, and kl_dma ``long_reads`` (reads of 65,535, 65,536,
+       65,537 and 98,304 bytes at unaligned starts)
    * - Q-2
      - Slot 0 decodes a bit-LLR n192_r12 frame from context 0 and reads it at
        fixed phases of every edge slot, while the commit of the next bit job
@@ -726,10 +727,12 @@ symbols.
      - Each context has a RAM of its own in every bank (one 64 x 256 macro a
        context and bank, 48 in all), so the loading context sees only the
        load and bit-LLR loads keep their cycles.
-     - Top-level stream of cost and bit jobs back to back at a 200-cycle read
-       latency, with loads overlapping both decoder slots, in both orders and
-       alternating, against the model. The bit-LLR throughput measured again
-       (top-level ``ThroughputTest``, ``make test-slow``). The kl_decoder cost
+     - Top-level ``QamInterleaveTest`` (``make test-slow``), cost and bit jobs
+       back to back at a 200-cycle read latency with loads overlapping both
+       decoder slots, in both orders and in an alternating stream, and
+       ``QamErrorTest``, bit and cost loads beside each other's decodes, both
+       against the model. The bit-LLR throughput measured again (top-level
+       ``ThroughputTest``, ``make test-slow``). The kl_decoder cost
        testbench, with loads into the third context while both slots decode
 
 The review made four more remarks, which need no change of their own:
@@ -737,16 +740,16 @@ The review made four more remarks, which need no change of their own:
 * A cost load of n192_r12 takes about 1,300 cycles, longer than the gap of
   about 460 cycles between the two slots' frame ends that bit-LLR traffic
   settles at. The slots therefore drift apart, and the rate of a cost stream
-  must be measured rather than assumed. The top-level cost throughput test
+  must be measured rather than assumed. The top-level ``QamThroughputTest``
   (``make test-slow``) measures it against the target of 3,600 cycles per
   frame on n192_r12 at 6 iterations.
 * A job of E = 1,536 holds the spare context and the fetch for about 10,000
   cycles. The interface specification (section "Symbol costs") says that the
   jobs read after it wait, those of higher-priority rings included.
 * kl_intrinsic keeps its output and latency but not its input, which also
-  carries costs four a cycle. Its unit tests run both kinds interleaved slot
-  by slot and check the latency.
+  carries costs four a cycle. kl_intrinsic ``cost_pass_through`` runs both
+  kinds interleaved slot by slot and checks the latency.
 * kl_hist's first-transmission kind is restated as every decode whose load
   did not add onto a valid slot, so a cost decode is a first transmission.
-  The top-level histogram check counts a cost decode under FILTER 1 and not
-  under FILTER 2.
+  The top-level ``QamDecodeTest`` counts a cost decode under FILTER 1 and
+  not under FILTER 2.
