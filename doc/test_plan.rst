@@ -896,7 +896,8 @@ channel (``klmodel.qam``): the sent bits of a redundancy version are grouped
 six at a time into Gray labels, sent over AWGN at a given Es/N0 and turned
 into quantized costs with the best label at 0. Where a frame must end in a
 given way, the test draws frames until the model decodes one that way, as the
-other tests do. Every input buffer starts at an odd byte address.
+other tests do. Every input buffer starts at an address that is not a multiple
+of 16.
 
 Es/N0 points are chosen per code from a model scan at 10 iterations, from
 the first frames that converge to nearly none failing. The waterfall of these
