@@ -69,7 +69,7 @@ def accepts(ctrl, kind):
 
 
 def load_kind(harq, desc):
-    """What the load of a decode job will do: add onto a valid slot, or anything else."""
+    """Kind of a decode job's event: COMBINED when its load will add onto a valid slot, else FIRST."""
     if desc.op == job.COSTS:
         return FIRST
     return COMBINED if desc.combine and harq.valid[desc.slot] else FIRST

@@ -112,6 +112,7 @@ class Descriptor:
     slot: int = 0
     combine: int = 0
     iter_limit: int = 0
+    # received symbols for OP 2
     e_bits: int = 0
     in_addr: int = 0
     out_addr: int = 0

@@ -1,4 +1,4 @@
-"""Circular-buffer rate matching, receive accumulation and soft LLRs for the decoder."""
+"""Circular-buffer rate matching, receive accumulation, and the soft LLRs and symbol costs of the decoder."""
 
 import numpy as np
 
