@@ -5,6 +5,7 @@ import numpy as np
 import pytest
 
 from klmodel import channel, code as codes, decoder, ems, galois_ref, hist, job, qam, ratematch
+from test_decoder import decode_by_edges
 from test_job import program
 
 # EMS, punctured and shortened EMS, weight 3, and T-EMS with and without puncturing
@@ -373,3 +374,19 @@ def test_cost_decodes_count_as_first_transmissions(model):
     # a valid slot of the same number does not make it a combined decode
     model.harq.store(desc.slot, [1, 2, 3], combine=False)
     assert hist.load_kind(model.harq, replace(desc, combine=1)) == hist.FIRST
+
+
+@pytest.mark.parametrize("name, ebn0", [("n192_r12", 5.5), ("w3_n192_r12", 5.5), ("t_n192_r12", 5.5)])
+def test_qam_costs_against_the_edge_schedule(name, ebn0):
+    # 64-QAM costs are not sums of six bit costs, so they reach inputs that no LLR gives
+    this = codes.load(name)
+    rng = np.random.default_rng(12)
+    words = galois_ref.random_codewords(this, 2, rng)
+    es_n0 = qam.es_n0_from_ebn0(ebn0, channel.rate(this))
+    costs = qam.symbol_costs(qam.awgn(qam.modulate(words), es_n0, rng), es_n0)
+    decisions, iterations, weight = decoder.decode_costs(this, costs, 4, 2)
+    for frame in range(len(words)):
+        expected = decode_by_edges(this, None, 4, 2, icost=costs[frame].astype(np.int64))
+        np.testing.assert_array_equal(decisions[frame], expected[0])
+        assert (iterations[frame], weight[frame]) == expected[1:]
+    assert iterations.max() > 1

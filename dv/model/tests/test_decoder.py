@@ -19,12 +19,14 @@ def noisy_frames(this, frames, ebn0, seed):
     return words, channel.plain_soft(this, channel.quantize(llr))
 
 
-def decode_by_edges(this, llr, iter_limit, offset):
+def decode_by_edges(this, llr, iter_limit, offset, icost=None):
     """One frame, edge by edge from the expanded H, as the schedule is written. The message
-    of an edge reads every other edge of its VN, one for weight 2 and two for weight 3."""
+    of an edge reads every other edge of its VN, one for weight 2 and two for weight 3.
+    Intrinsic costs, when given, take the place of the LLRs."""
     h = this.H()
     z = this.z
-    icost = ems.intrinsic(llr)
+    if icost is None:
+        icost = ems.intrinsic(llr)
     shortened = this.shortened_mask()
     checks_of_vn = {v: np.flatnonzero(h[:, v]).tolist() for v in range(this.n)}
     stored = {}
