@@ -157,6 +157,23 @@ def test_rx_costs_wrap_at_the_buffer_end():
     assert seen[wrapped, 0] == received[length - start, 0]
 
 
+def test_rx_costs_of_the_worked_example():
+    # n384_r13 RV 3 with E = 400 wraps, skips the shortened symbols and repeats 48 symbols
+    this = codes.load("n384_r13")
+    received = np.zeros((400, 64), dtype=np.int64)
+    received[:, 0] = np.arange(400) % 100 + 1
+    seen = ratematch.rx_costs(this, 3, ratematch.pack_costs(received))[:, 0]
+    expected = np.zeros(this.n, dtype=np.int64)
+    expected[296:384] += received[0:88, 0]
+    expected[16:112] += received[88:184, 0]
+    expected[128:344] += received[184:400, 0]
+    np.testing.assert_array_equal(seen, expected)
+
+    # codeword symbols 296 to 343 are received twice
+    assert seen[296] == received[0, 0] + received[352, 0]
+    assert not seen[:16].any() and not seen[112:128].any()
+
+
 def test_rx_costs_refuse_an_unaligned_rv():
     this = codes.load("n288_r23")
     assert ratematch.aligned(this, 0)
