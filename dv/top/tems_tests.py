@@ -16,7 +16,7 @@ from stimulus import awgn_llrs, frame, llr_bytes, noise_free_llrs, sent_bits
 from top_tests import STATUS_HIST_BUSY, TIMEOUT_US, non_converging_llrs
 from w3_tests import RELEASE_1_0_MAP, SIDE_EFFECTS, Weight3AcceptanceTest, Weight3BaseTest
 
-ID_VALUE = 0x4B4C0103
+ID_VALUE = job.ID_VALUE
 CODE_CNP = job.CODE_CNP
 CNP_MASK = 0x00FF_0101
 CNP_TEMS = 1
