@@ -376,10 +376,12 @@ Fixed-point model                  6-bit max-log bit LLRs
 =================================  ==========================================
 
 Decoding from costs must come within 0.25 dB of the floating-point reference
-and need no more Eb/N0 than the decoder fed bit LLRs. The scale, the rounding
-and the CNP offset are chosen by the study, which ``make accuracy`` runs (its
-symbol-cost part). Its figures are in the document "Klatovy-LDPC", section
-"Measured results".
+and need no more Eb/N0 than the decoder fed bit LLRs. Each fixed-point decoder
+runs at the best CNP offset of a short scan. The scale (cost steps per
+natural-log unit), the rounding and the offset of cost decoding are chosen by
+the study, which ``make accuracy`` runs when ``ACCURACY_ARGS`` selects its
+part (``--parts qam``). Its figures are in the document "Klatovy-LDPC",
+section "Measured results".
 
 Rate matching and HARQ
 ----------------------
@@ -1493,8 +1495,9 @@ CNP_OFFSET therefore does not reach a job already in the table, whatever its
 code. The offset then travels with the job to its decoder slot.
 
 A symbol-cost job (OP 2) is checked when its descriptor enters the table.
-COMBINE = 1, E of 0 or above 1,536, or an RV whose ``k0_aligned`` bit is clear
-gives BAD_DESC, after the BAD_CODE check, since the alignment is only known
+COMBINE = 1 or E of 0 or above 1,536 gives BAD_DESC, as the other field
+checks do, ahead of the BAD_CODE check. An RV whose ``k0_aligned`` bit is clear
+gives BAD_DESC only after the BAD_CODE check, since the alignment is known only
 for a valid code. Such a job completes without reading data. A cost job then
 needs a free context and no HARQ slot. It never enters the slot
 serialization, so a bit-LLR job behind it that names the same SLOT is

@@ -709,8 +709,8 @@ symbols.
        Every E from 1,024 to 1,536 failed, and its descriptor never
        completed.
      - High
-     - The DMA request length and the rate matcher's byte count are 17 bits
-       (``DMA_LEN_BITS``), so kl_dma is a changed unit.
+     - The DMA request length and the rate matcher's byte count grow to 17
+       bits (``DMA_LEN_BITS``), which makes kl_dma a changed unit.
      - Top-level ``QamLongJobTest`` (``make test-slow``), cost jobs of
        E = 1,023, 1,024 and 1,536 symbols on codes whose buffer they exceed,
        against the model, and kl_dma ``long_reads`` (reads of 65,535, 65,536,
@@ -732,10 +732,12 @@ symbols.
        decoder slots, in both orders and in an alternating stream, and
        ``QamErrorTest``, bit and cost loads beside each other's decodes, both
        against the model. The bit-LLR throughput measured again (top-level
-       ``ThroughputTest``, ``make test-slow``). The kl_decoder cost
-       testbench, with loads into the third context while both slots decode
+       ``ThroughputTest``, ``make test-slow``). kl_decoder
+       ``bits_and_costs_interleaved`` (``test_kl_decoder_costs.py``), bit-LLR
+       and cost frames in turn with the third context loaded while both slots
+       decode
 
-The review made four more remarks, which need no change of their own:
+The review also made these remarks:
 
 * A cost load of n192_r12 takes about 1,300 cycles, longer than the gap of
   about 460 cycles between the two slots' frame ends that bit-LLR traffic
