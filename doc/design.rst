@@ -657,13 +657,12 @@ held 55,296 bits of flops. A VN keeps its 64 costs in two words, labels 0 to
 word 0, and the bit load writes that word with the other bits at 0, in the
 same cycles as before.
 
-The three contexts must not share one port. The load writes its context without a
-ready, every second cycle for bit LLRs, while the decoder reads the other two
+The three contexts must not share one port. The load writes its context without
+a ready, every second cycle for bit LLRs, while the decoder reads the other two
 contexts at fixed phases. With all three contexts in one single-port RAM a
-bank, a write would meet a read, and either a decoding frame would read a
-wrong intrinsic or the next frame would decode stale LLRs. With RAMs of their
-own, the loading context sees only the load, and a bit-LLR load keeps its
-cycles.
+bank, a write would meet a read, and either a decoding frame would read a wrong
+intrinsic or the next frame would decode stale LLRs. With RAMs of their own,
+the loading context sees only the load, and a bit-LLR load keeps its cycles.
 
 =================  ===  ==============  ==================================================
 Port               Dir  Type            Description
@@ -684,13 +683,13 @@ cost_wr_idle       out  logic           no accepted cost write is still on its w
 
 A cost load writes one VN per transfer. The first write of a VN since the
 load's start is a plain write of both words and sets the VN's written flag. A
-later write of the same VN comes from repetition, so kl_layer reads both
-words, adds the new costs label by label with saturation at 255 and writes
-them back. A plain write takes two cycles and a read-modify-write four, and a
-received symbol takes at least four cycles to arrive as four bus beats, so the
-port keeps up with the fetch. ``ctx_start`` of a cost load clears the context's 384 written flags,
-and a read of a VN whose flag is clear gives all-zero costs. No RAM is ever
-cleared, as in the staging buffer. The rate matcher waits for
+later write of the same VN comes from repetition, so kl_layer reads both words,
+adds the new costs label by label with saturation at 255 and writes them back.
+A plain write takes two cycles and a read-modify-write four, and a received
+symbol takes at least four cycles to arrive as four bus beats, so the port
+keeps up with the fetch. ``ctx_start`` of a cost load clears the context's 384
+written flags, and a read of a VN whose flag is clear gives all-zero costs. No
+RAM is ever cleared, as in the staging buffer. The rate matcher waits for
 ``cost_wr_idle`` before it answers the load, so the last write has landed
 before the context joins the decoder queue.
 
