@@ -6,7 +6,7 @@ module kl_dma_rd_formal
     parameter int unsigned DataBits = DATA_BITS,
     parameter int unsigned MaxReads = KL_CFG.axi_max_reads,
     parameter int unsigned MaxBurst = KL_CFG.axi_max_burst,
-    parameter int unsigned LenBits = 16,
+    parameter int unsigned LenBits = DMA_LEN_BITS,
     // clients from this number up send no requests
     parameter int unsigned Clients = DMA_RD_CLIENTS,
     // most cycles that an AR waits for ARREADY, or that R stays idle while a burst is in

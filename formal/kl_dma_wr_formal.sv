@@ -6,7 +6,7 @@ module kl_dma_wr_formal
     parameter int unsigned DataBits = DATA_BITS,
     parameter int unsigned MaxWrites = KL_CFG.axi_max_writes,
     parameter int unsigned MaxBurst = KL_CFG.axi_max_burst,
-    parameter int unsigned LenBits = 16,
+    parameter int unsigned LenBits = DMA_LEN_BITS,
     // clients from this number up send no requests
     parameter int unsigned Clients = DMA_WR_CLIENTS,
     // most cycles that AW or W waits for its ready, or that B stays idle while a response is

@@ -47,7 +47,7 @@ module kl_dma_rd
   localparam int unsigned Bytes = DataBits / 8;
   localparam int unsigned OffsetBits = $clog2(Bytes);
   localparam int unsigned BeatAddrBits = AddrBits - OffsetBits;
-  localparam int unsigned LenBits = 16;
+  localparam int unsigned LenBits = DMA_LEN_BITS;
   localparam int unsigned CountBits = LenBits - OffsetBits + 1;
   localparam int unsigned OutDepth = 3;
   localparam int unsigned LowBlockBits = 8;

@@ -36,7 +36,7 @@ module kl_dma_wr_port
 );
 
   localparam int unsigned MaxBurst = Cfg.axi_max_burst;
-  localparam int unsigned LenBits = 16;
+  localparam int unsigned LenBits = DMA_LEN_BITS;
   localparam int unsigned CountBits = LenBits - OffsetBits + 1;
   localparam int unsigned BufDepth = 2 * MaxBurst;
   localparam int unsigned BufBits = $clog2(BufDepth);

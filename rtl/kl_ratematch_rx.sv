@@ -260,7 +260,7 @@ module kl_ratematch_rx
   always_comb begin
     llr_rd_req = '0;
     llr_rd_req.addr = job_q.in_addr;
-    llr_rd_req.len = 16'(job_q.e_bits);
+    llr_rd_req.len = DMA_LEN_BITS'(job_q.e_bits);
     llr_rd_req.job = job_q.job;
   end
 

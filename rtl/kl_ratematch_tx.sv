@@ -441,7 +441,7 @@ module kl_ratematch_tx
   always_comb begin
     enc_wr_req = '0;
     enc_wr_req.addr = hdr_q.out_addr;
-    enc_wr_req.len = (16'(hdr_q.e_bits) + 16'd7) >> 3;
+    enc_wr_req.len = (DMA_LEN_BITS'(hdr_q.e_bits) + DMA_LEN_BITS'(7)) >> 3;
     enc_wr_req.job = hdr_q.job;
   end
 

@@ -180,7 +180,7 @@ module kl_unload
   always_comb begin
     wr_req = '0;
     wr_req.addr = req_q.out_addr;
-    wr_req.len = (16'(req_q.info_syms) * 16'(GF_BITS) + 16'd7) >> 3;
+    wr_req.len = (DMA_LEN_BITS'(req_q.info_syms) * DMA_LEN_BITS'(GF_BITS) + DMA_LEN_BITS'(7)) >> 3;
     wr_req.job = req_q.job;
   end
 

@@ -16,7 +16,8 @@ from dma_memory import BEAT, PAGE, Clock, DmaMemory
 CLK_NS = 10
 CLIENTS = 3
 JOB_BITS = 3
-REQ_BITS = 64 + 16 + JOB_BITS
+LEN_BITS = 17
+REQ_BITS = 64 + LEN_BITS + JOB_BITS
 RDATA_BITS = 128 + 5 + 1 + 1 + JOB_BITS
 WDATA_BITS = 128 + 1
 WRSP_BITS = JOB_BITS + 1
@@ -41,7 +42,7 @@ def seed():
 
 
 def pack_req(addr, length, job):
-    return (addr << (16 + JOB_BITS)) | (length << JOB_BITS) | job
+    return (addr << (LEN_BITS + JOB_BITS)) | (length << JOB_BITS) | job
 
 
 def unpack_rdata(value):
@@ -639,6 +640,45 @@ async def block_carry_after_request(dut):
     bench.check(outcomes == ["ok", "ok"], f"outcomes {outcomes}")
     bench.report()
 
+
+@cocotb.test(timeout_time=400_000 * CLK_NS, timeout_unit="ns")
+async def long_reads(dut):
+    """Reads of 65,535 to 98,304 bytes at unaligned starts, the lengths of long symbol-cost jobs."""
+    rng = random.Random(seed() + 9)
+    bench = await setup(dut, rng)
+    bench.fill_read_area()
+    bench.mem.read_latency = 40
+    bench.mem.read_jitter = 16
+    bench.mem.backpressure(0.1)
+    bench.stall = 0.1
+    requests = [
+        (READ_BASE + 5, 65535, 1, False),
+        (READ_BASE + 0x10000 + 11, 65536, 2, False),
+        (READ_BASE + 0x20000 + 15, 65537, 3, False),
+        (READ_BASE + 0x8000 + 1, 98304, 4, False),
+    ]
+    others = [random_read(rng, rng.randrange(8)) for _ in range(12)]
+    done = [bench.run_reads(1, requests), bench.run_reads(0, others)]
+    for task in done:
+        await task
+    assert await bench.wait_idle(), "busy stayed high after the reads"
+    outcomes = [kind for *_, kind, _ in bench.read_done[1]]
+    bench.check(outcomes == ["ok"] * len(requests), f"outcomes {outcomes}")
+
+    # the bursts of client 1 cover each request's beats once, in order
+    bursts = [(addr, length) for _, burst_id, addr, length in bench.mem.monitor.read_bursts if burst_id == 1]
+    for addr, length, *_ in requests:
+        first = addr // BEAT * BEAT
+        end = (addr + length + BEAT - 1) // BEAT * BEAT
+        while first < end and bursts:
+            burst_addr, burst_beats = bursts.pop(0)
+            bench.check(burst_addr == first, f"request {addr:#x}: burst at {burst_addr:#x}, expected {first:#x}")
+            bench.check(burst_beats <= 16, f"request {addr:#x}: burst of {burst_beats} beats")
+            first = burst_addr + BEAT * burst_beats
+        bench.check(first == end, f"request {addr:#x} of {length} bytes: bursts end at {first:#x}, not {end:#x}")
+    bench.check(not bursts, f"{len(bursts)} bursts of client 1 beyond its requests")
+    dut._log.info("peak outstanding reads %d", bench.mem.monitor.peak_reads)
+    bench.report()
 
 
 async def record_aw(dut, clock, handshakes):

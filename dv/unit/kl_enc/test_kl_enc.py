@@ -56,7 +56,7 @@ ENTRY_RSP = Layout(
     ("row", 4), ("col", 5), ("shift", 6), ("coef", 6), ("half", 2), ("three", 1), ("other_lo", 4), ("other_hi", 4),
 )
 ENC_REQ = Layout(("job", 3), ("code", 4), ("rv", 2), ("in_addr", 64), ("out_addr", 64), ("e_bits", 14))
-DMA_REQ = Layout(("addr", 64), ("len", 16), ("job", 3))
+DMA_REQ = Layout(("addr", 64), ("len", 17), ("job", 3))
 RDATA = Layout(("data", 128), ("count", 5), ("last", 1), ("err", 1), ("job", 3))
 HDR = Layout(("job", 3), ("code", 4), ("rv", 2), ("out_addr", 64), ("e_bits", 14), ("err", 1))
 

@@ -50,7 +50,7 @@ def unpack(fields, word):
 
 REQ = [("job", 3), ("out_addr", 64), ("info_syms", 9), ("write", 1), ("status", 4), ("iters", 5), ("weight", 10)]
 RSP = [("job", 3), ("status", 4), ("iters", 5), ("weight", 10)]
-DMA_REQ = [("addr", 64), ("len", 16), ("job", 3)]
+DMA_REQ = [("addr", 64), ("len", 17), ("job", 3)]
 WDATA = [("data", 128), ("last", 1)]
 WRSP = [("job", 3), ("err", 1)]
 
