@@ -91,7 +91,7 @@ module kl_regs
 
   localparam int unsigned WordBits = AddrBits - 2;
   localparam int unsigned IrqSources = 3;
-  localparam logic [31:0] IdValue = 32'h4B4C_0103;
+  localparam logic [31:0] IdValue = 32'h4B4C_0104;
 
   // word offsets
   localparam logic [WordBits-1:0] RegId = WordBits'('h000 >> 2);

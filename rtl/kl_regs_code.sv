@@ -101,6 +101,9 @@ module kl_regs_code
   logic [CODES-1:0][MAX_MB-1:0][GF_BITS-1:0] weight_q;
   logic [CODES-1:0][GF_BITS-1:0] closing_q;
   logic [CODES-1:0][LenBits-1:0] buf_len_q;
+  logic [CODES-1:0][3:0] k0_aligned_q;
+  logic [CODES-1:0][3:0][SYM_IDX_BITS-1:0] k0_sym_q;
+  logic [CODES-1:0][3:0] aligned;
   logic [CODES-1:0][ENTRY_BITS:0] entries_q;
   logic [CODES-1:0] busy;
   logic [CODES-1:0] locked;
@@ -184,6 +187,8 @@ module kl_regs_code
   logic [MAX_MB-1:0][GF_BITS-1:0] commit_weight;
   kl_sym_t commit_closing;
   logic [LenBits-1:0] commit_buf_len;
+  logic [3:0] commit_k0_aligned;
+  logic [3:0][SYM_IDX_BITS-1:0] commit_k0_sym;
   logic [3:0][K0Bits-1:0] sel_k0;
 
   // locks: valid codes and codes still in use after INVALIDATE are read-only
@@ -281,6 +286,15 @@ module kl_regs_code
       closing_q[commit_code_q] <= commit_closing;
       buf_len_q[commit_code_q] <= commit_buf_len;
       entries_q[commit_code_q] <= commit_entries;
+      k0_aligned_q[commit_code_q] <= commit_k0_aligned;
+      k0_sym_q[commit_code_q] <= commit_k0_sym;
+    end
+  end
+
+  // ALIGNED reads 0 while the code is not valid
+  always_comb begin
+    for (int unsigned code = 0; code < CODES; code++) begin
+      aligned[code] = valid_q[code] ? k0_aligned_q[code] : '0;
     end
   end
 
@@ -305,6 +319,8 @@ module kl_regs_code
       codes[code].cnp_kind = kl_cnp_kind_t'(cnp_q[code][0]);
       codes[code].offset_en = cnp_q[code][8];
       codes[code].offset = cnp_q[code][23:16];
+      codes[code].k0_aligned = aligned[code];
+      codes[code].k0_sym = k0_sym_q[code];
     end
   end
 
@@ -318,7 +334,7 @@ module kl_regs_code
     view_k0_23_q <= k0_23_q[sel_q];
     view_count_q <= count_q[sel_q];
     view_cnp_q <= cnp_q[sel_q];
-    view_status_q <= {24'b0, reason_q[sel_q], 2'b0, busy[sel_q], valid_q[sel_q]};
+    view_status_q <= {20'b0, aligned[sel_q], reason_q[sel_q], 2'b0, busy[sel_q], valid_q[sel_q]};
   end
 
   always_comb begin
@@ -543,7 +559,9 @@ module kl_regs_code
       .row_weight   (commit_row_weight),
       .weight       (commit_weight),
       .closing      (commit_closing),
-      .buf_len      (commit_buf_len)
+      .buf_len      (commit_buf_len),
+      .k0_aligned   (commit_k0_aligned),
+      .k0_sym       (commit_k0_sym)
   );
 
   // acknowledges

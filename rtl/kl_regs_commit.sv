@@ -3,7 +3,8 @@
 // noting the block rows of every column, and step through the parity rows to get the encoder
 // weights w_i and the closing value D in the log domain. A second walk reads every entry again
 // and writes it back with its message half and the rows of its column's other entries. The
-// result is the lowest-numbered refuse reason, or 0 with the derived fields of the code.
+// result is the lowest-numbered refuse reason, or 0 with the derived fields of the code. Beside
+// the walk we divide every k0 by 6, which tells the symbol-cost jobs which RVs start on a symbol.
 module kl_regs_commit
   import kl_pkg::*;
 #(
@@ -38,14 +39,16 @@ module kl_regs_commit
     output logic          [ENTRY_BITS-1:0] link_wr_index,
     output kl_entry_rsp_t                  link_wr_data,
 
-    output logic                                busy,
-    output logic                                done,
-    output logic    [         3:0]              reason,
-    output logic    [ENTRY_BITS:0]              entries,
-    output logic    [  MAX_MB-1:0][RW_BITS-1:0] row_weight,
-    output logic    [  MAX_MB-1:0][GF_BITS-1:0] weight,
-    output kl_sym_t                             closing,
-    output logic    [ LenBits-1:0]              buf_len
+    output logic                                     busy,
+    output logic                                     done,
+    output logic    [         3:0]                   reason,
+    output logic    [ENTRY_BITS:0]                   entries,
+    output logic    [  MAX_MB-1:0][     RW_BITS-1:0] row_weight,
+    output logic    [  MAX_MB-1:0][     GF_BITS-1:0] weight,
+    output kl_sym_t                                  closing,
+    output logic    [ LenBits-1:0]                   buf_len,
+    output logic    [         3:0]                   k0_aligned,
+    output logic    [         3:0][SYM_IDX_BITS-1:0] k0_sym
 );
 
   localparam int unsigned Order = GF_SIZE - 1;
@@ -56,6 +59,8 @@ module kl_regs_commit
   localparam int unsigned ColSlots = 1 << COL_BITS;
   localparam int unsigned CountBits = $clog2(MAX_COL_WEIGHT + 2);
   localparam logic [CountBits-1:0] CountOver = CountBits'(MAX_COL_WEIGHT + 1);
+  localparam int unsigned DivStepBits = $clog2(K0Bits + 1);
+  localparam logic [3:0] Six = 4'd6;
 
   localparam logic [3:0] ReasonOk = 4'd0;
   localparam logic [3:0] ReasonDimensions = 4'd1;
@@ -173,6 +178,12 @@ module kl_regs_commit
   logic info_bad;
   logic parity_weight_bad;
   logic fail_parity_weight_q;
+
+  // k0 div 6
+  logic [DivStepBits-1:0] div_step_q;
+  logic div_run;
+  logic [3:0][K0Bits-1:0] div_bits_q;
+  logic [3:0][2:0] div_rem_q;
 
   // link walk
   logic link_rsp;
@@ -511,6 +522,42 @@ module kl_regs_commit
     end
   end
 
+  // RV alignment
+  // We divide each k0 by 6 one quotient bit a cycle, MSB first, while the walk runs. The
+  // dividend shifts out of div_bits_q as the quotient shifts in, and the remainder stays below 6.
+  assign div_run = div_step_q != DivStepBits'(K0Bits);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      div_step_q <= DivStepBits'(K0Bits);
+    end else if (state_q == ST_SIZES) begin
+      div_step_q <= '0;
+    end else if (div_run) begin
+      div_step_q <= div_step_q + 1'b1;
+    end
+  end
+
+  for (genvar rv = 0; rv < 4; rv++) begin : g_div
+    logic [3:0] partial;
+    logic quotient_bit;
+
+    assign partial = {div_rem_q[rv], div_bits_q[rv][K0Bits-1]};
+    assign quotient_bit = partial >= Six;
+
+    always_ff @(posedge clk) begin
+      if (state_q == ST_SIZES) begin
+        div_bits_q[rv] <= k0_q[rv];
+        div_rem_q[rv]  <= '0;
+      end else if (div_run) begin
+        div_bits_q[rv] <= {div_bits_q[rv][K0Bits-2:0], quotient_bit};
+        div_rem_q[rv]  <= quotient_bit ? 3'(partial - Six) : partial[2:0];
+      end
+    end
+
+    assign k0_aligned[rv] = div_rem_q[rv] == '0;
+    assign k0_sym[rv] = div_bits_q[rv][SYM_IDX_BITS-1:0];
+  end
+
   // Link walk, two stages after the entry register: the first fetches the rows of the entry's
   // column, the second ranks the entry among them and picks the other rows.
   assign link_rsp = state_q == ST_LINK && rsp_valid_q;
@@ -600,6 +647,9 @@ module kl_regs_commit
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == ST_WEIGHTS |-> MbBits'(step_q) < mb_q)
   else $error("kl_regs_commit: weight step past the last parity row");
+
+  assert property (@(posedge clk) disable iff (!rst_n) done && reason == ReasonOk |-> !div_run)
+  else $error("kl_regs_commit: code accepted before its k0 division ended");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       link_wr_valid |-> state_q == ST_LINK && wr_count_q < entries_q)

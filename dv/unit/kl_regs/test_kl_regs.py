@@ -12,6 +12,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Time
 import kl_sim
 from klmodel import code as codes
 from klmodel import job
+from klmodel import ratematch
 from unit.kl_structs import code_fields, code_kind, code_offset, table_code
 
 CLK_NS = 10
@@ -32,7 +33,7 @@ CODE_COUNT_MASK = 0x7F
 ENTRY_HIGH = 0x300
 LOW_ENTRIES = 48
 TABLE_ENTRIES = 72
-ID_VALUE = 0x4B4C0103
+ID_VALUE = 0x4B4C0104
 
 # check-node kind and per-code offset, from the interface specification
 CODE_CNP = 0x060
@@ -53,6 +54,11 @@ STATUS_HIST_BUSY = 0x2
 
 # a window read is answered within 16 cycles of its AR handshake
 WINDOW_READ_CYCLES = 16
+
+# CODE_STATUS.ALIGNED, from the interface specification
+STATUS_ALIGNED_SHIFT = 8
+# "at most a few hundred cycles" for a commit, taken here as 300
+COMMIT_CYCLE_LIMIT = 300
 
 
 class Registers(job.Registers):
@@ -465,17 +471,24 @@ async def program(lite, index, code, count=None):
         await lite.write(entry_address(entry), word)
 
 
-async def commit(lite, dut):
+async def commit(lite, dut, aligned=False):
     await lite.write(job.CODE_CTRL, job.CODE_COMMIT)
-    return await commit_end(lite, dut)
+    return await commit_end(lite, dut, aligned)
 
 
-async def commit_end(lite, dut):
-    """CODE_STATUS of the selected code once BUSY has cleared."""
+def plain_status(status):
+    """CODE_STATUS without ALIGNED, which may only be set on a valid code."""
+    aligned = status >> STATUS_ALIGNED_SHIFT & 0xF
+    assert status & 1 or not aligned, f"CODE_STATUS {status:#x}: ALIGNED set on a code that is not valid"
+    return status & ~(0xF << STATUS_ALIGNED_SHIFT)
+
+
+async def commit_end(lite, dut, aligned=False):
+    """CODE_STATUS of the selected code once BUSY has cleared, with ALIGNED only when asked for."""
     for _ in range(100):
         status = await lite.read(job.CODE_STATUS)
         if not status & 2:
-            return status
+            return status if aligned else plain_status(status)
         await ClockCycles(dut.clk, 5)
     raise AssertionError("commit still busy")
 
@@ -622,7 +635,7 @@ async def commit_while_commit_runs(dut):
         status = await lite.read(job.CODE_STATUS)
         if not status & 2:
             break
-    assert status == 1
+    assert plain_status(status) == 1
 
 
 async def entry_reader(dut, port, requests, responses):
@@ -953,7 +966,7 @@ async def weight3_writes_during_link_walk(dut):
         status = await lite.read(job.CODE_STATUS)
         if not status & 2:
             break
-    assert status == 1
+    assert plain_status(status) == 1
     await lite.write(job.CODE_SEL, 1)
     assert await commit(lite, dut) == 1
 
@@ -1128,7 +1141,7 @@ async def check_node_busy_first(dut):
     w13 = build_table(16, 4, W13_ROWS, seed=33)
     assert await commit_table(lite, dut, 1, w17) == 1
     await lite.write(job.CODE_CTRL, job.CODE_COMMIT)
-    assert await lite.read(job.CODE_STATUS) == (codes.BUSY << 4) | 1
+    assert plain_status(await lite.read(job.CODE_STATUS)) == (codes.BUSY << 4) | 1
     check_bus(dut, 1, w17.bus(), "code 1 after a refused commit")
 
     await program(lite, 2, w17)
@@ -1861,6 +1874,129 @@ async def random_access_order(dut):
     assert not hist.failures, hist.failures
 
 
+def with_k0(code, k0):
+    return codes.Code(code.z, code.nb, code.mb, code.entries, punct=code.punct, shorten=code.shorten, k0=k0,
+                      name=code.name, count=code.count, kind=code.kind, offset=code.offset)
+
+
+def random_k0(rng, buf_len):
+    """One k0: a multiple of 6, any value, or one at the ends of the buffer."""
+    choice = rng.random()
+    if choice < 0.4:
+        return 6 * rng.randrange(buf_len // 6)
+    if choice < 0.8:
+        return rng.randrange(buf_len)
+    return rng.choice([0, 1, 5, 6, 7, buf_len - 1, 6 * ((buf_len - 1) // 6), buf_len - 6])
+
+
+class CommitTimer:
+    """Lengths of the commit runs, from commit_busy of the code table."""
+
+    def __init__(self, dut):
+        self.runs = []
+        self._busy = dut.u_code.commit_busy
+        self._clk = dut.clk
+        cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        length = 0
+        while True:
+            await RisingEdge(self._clk)
+            await ReadOnly()
+            if self._busy.value == 1:
+                length += 1
+            elif length:
+                self.runs.append(length)
+                length = 0
+
+
+async def recommit_k0(lite, dut, slot, k0):
+    """Invalidate the code in slot, give it new k0 values and commit it again."""
+    await lite.write(job.CODE_SEL, slot)
+    await lite.write(job.CODE_CTRL, job.CODE_INVALIDATE)
+    await lite.write(job.CODE_K0_01, k0[0] | k0[1] << 16)
+    await lite.write(job.CODE_K0_23, k0[2] | k0[3] << 16)
+    return await commit(lite, dut, aligned=True)
+
+
+@cocotb.test(timeout_time=1_500_000 * CLK_NS, timeout_unit="ns")
+async def commit_rv_alignment(dut):
+    """k0 mod 6 and k0 div 6 of every RV over random k0 values on several codes, ALIGNED and the commit time."""
+    lite = await start(dut)
+    timer = CommitTimer(dut)
+    rng = random.Random(0x6A11)
+    names = ["n192_r12", "n288_r23", "n384_r13", "n384_r56", "t_n384_r56_w3", "w3_mixed_rw12", "t_n384_z64"]
+    checked = {"aligned": 0, "unaligned": 0, "refused": 0}
+    for slot, name in enumerate(names):
+        code = codes.load(name)
+        await program(lite, slot, code)
+        status = await commit(lite, dut)
+        assert status & 1, f"{name}: refused"
+
+        for trial in range(12):
+            k0 = tuple(random_k0(rng, code.buf_len) for _ in range(4))
+            if trial == 11:
+                # a k0 past the buffer refuses the code with RATE_MATCH, whatever the others are
+                k0 = (0, 6, 12, 6 * (code.buf_len // 6 + 1))
+            status = await recommit_k0(lite, dut, slot, k0)
+            expected = with_k0(code, k0)
+            valid = expected.check() == codes.ACCEPTED
+            assert status & 1 == int(valid), f"{name} k0 {k0}: VALID {status & 1}"
+            aligned_bits = sum(1 << rv for rv in range(4) if valid and k0[rv] % 6 == 0)
+            seen = status >> STATUS_ALIGNED_SHIFT & 0xF
+            assert seen == aligned_bits, f"{name} k0 {k0}: ALIGNED {seen:#x}, expected {aligned_bits:#x}"
+            assert status >> 12 == 0, f"{name} k0 {k0}: CODE_STATUS {status:#x} sets bits above ALIGNED"
+
+            bus = code_bus(dut, slot)
+            assert bus["k0_aligned"] == aligned_bits, f"{name} k0 {k0}: codes.k0_aligned {bus['k0_aligned']:#x}"
+            if not valid:
+                checked["refused"] += 1
+                continue
+            assert bus["k0_sym"] == [value // 6 for value in k0], f"{name} k0 {k0}: codes.k0_sym {bus['k0_sym']}"
+            for field, value in expected_bus(expected).items():
+                assert bus[field] == value, f"{name} k0 {k0}: codes.{field} = {bus[field]}, model {value}"
+            for rv in range(4):
+                checked["aligned" if k0[rv] % 6 == 0 else "unaligned"] += 1
+
+        # INVALIDATE clears ALIGNED along with VALID
+        await lite.write(job.CODE_CTRL, job.CODE_INVALIDATE)
+        status = await lite.read(job.CODE_STATUS)
+        assert status & 1 == 0 and status >> STATUS_ALIGNED_SHIFT & 0xF == 0, f"{name}: {status:#x} after INVALIDATE"
+        assert code_bus(dut, slot)["k0_aligned"] == 0
+
+    assert checked["aligned"] >= 50 and checked["unaligned"] >= 50 and checked["refused"] >= len(names), checked
+    assert timer.runs, "no commit seen on commit_busy"
+    assert max(timer.runs) <= COMMIT_CYCLE_LIMIT, f"longest commit {max(timer.runs)} cycles"
+    dut._log.info(f"RVs checked {checked}, commits of {min(timer.runs)} to {max(timer.runs)} cycles")
+
+
+@cocotb.test(timeout_time=60_000 * CLK_NS, timeout_unit="ns")
+async def aligned_status_and_id(dut):
+    """ALIGNED after reset, on a refused commit, on the catalogue's k0 values, and ID minor version 4."""
+    lite = await start(dut)
+    assert await lite.read(job.ID) == ID_VALUE
+    assert job.ID_VALUE == ID_VALUE, f"the model gives ID {job.ID_VALUE:#x}"
+    for slot in range(job.CODES):
+        await lite.write(job.CODE_SEL, slot)
+        assert await lite.read(job.CODE_STATUS) == 0, f"code {slot}: CODE_STATUS after reset"
+        assert code_bus(dut, slot)["k0_aligned"] == 0
+
+    # n288_r23 has k0 of 0, 401, 790 and 1191, so only RV 0 starts on a symbol
+    for slot, name in enumerate(["n288_r23", "n192_r12", "bad_rate_match_k0"]):
+        code = codes.load(name)
+        await program(lite, slot, code)
+        status = await commit(lite, dut, aligned=True)
+        model = job.Registers()
+        model.table.load(slot, code)
+        model.write(job.CODE_SEL, slot)
+        assert status == model.read(job.CODE_STATUS), f"{name}: CODE_STATUS {status:#x}"
+        expected = sum(1 << rv for rv in range(4) if code.k0[rv] % 6 == 0) if code.check() == 0 else 0
+        assert status >> STATUS_ALIGNED_SHIFT & 0xF == expected, f"{name}: ALIGNED of {status:#x}"
+    assert code_bus(dut, 0)["k0_aligned"] == 0b0001
+    assert code_bus(dut, 1)["k0_aligned"] == 0b1111
+    assert code_bus(dut, 2)["k0_aligned"] == 0
+
+
 REGS_TESTS = [
     "reset_values_and_access", "byte_strobes", "ring_base_locked_while_enabled", "hardware_inputs",
     "w1c_against_hardware_set", "read_and_write_in_one_cycle", "commit_every_code",
@@ -1869,7 +2005,8 @@ REGS_TESTS = [
     "write_behind_stalled_read", "read_behind_stalled_write", "read_and_write_with_stalled_responses",
     "random_access_order", "weight3_commit_and_links", "weight3_refusals", "weight3_entry_windows",
     "weight3_code_count", "weight3_writes_during_link_walk", "code_cnp_register", "code_cnp_lock",
-    "check_node_refusals", "check_node_busy_first", "invalidate_during_commit",
+    "check_node_refusals", "check_node_busy_first", "invalidate_during_commit", "commit_rv_alignment",
+    "aligned_status_and_id",
 ]
 
 
@@ -1929,6 +2066,9 @@ int main(void) {
   printf("cnp %u %u %u %u %u\n", KL_CODE_CNP, KL_CODE_CNP_KIND | KL_CODE_CNP_OFFSET_EN | KL_CODE_CNP_OFFSET_MASK,
          (KL_CODE_CNP_KIND_TEMS * KL_CODE_CNP_KIND) | KL_CODE_CNP_OFFSET_EN | (200u << KL_CODE_CNP_OFFSET_SHIFT),
          KL_CODE_CNP_KIND_EMS, KL_REASON_CHECK_NODE);
+  printf("costs %u %u %u %u %u %u\n", KL_OP_COSTS, KL_MAX_COST_E, KL_COST_SYM_BYTES,
+         KL_CODE_STATUS_ALIGNED_MASK, KL_CODE_STATUS_ALIGNED(3) >> KL_CODE_STATUS_ALIGNED_SHIFT,
+         KL_CODE_STATUS_ALIGNED(0));
   return 0;
 }
 """
@@ -1974,4 +2114,9 @@ def test_register_header(tmp_path):
     tems = codes.Code(16, 2, 1, [(0, 0, 0, 1)] * 4, kind=codes.TEMS, offset=200)
     assert [int(v) for v in lines["cnp"].split()] == [
         job.CODE_CNP, job.Registers.CODE_MASKS[job.CODE_CNP], tems.cnp, 0, codes.CHECK_NODE,
+    ]
+    # OP 2 takes E in symbols of 64 cost bytes, and ALIGNED is CODE_STATUS [11:8]
+    assert [int(v) for v in lines["costs"].split()] == [
+        job.COSTS, ratematch.MAX_COST_E, ratematch.COST_BYTES, 0xF << STATUS_ALIGNED_SHIFT, 0b1000,
+        1 << STATUS_ALIGNED_SHIFT,
     ]
