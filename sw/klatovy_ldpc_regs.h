@@ -53,12 +53,14 @@
 #define KL_CODE_ENTRIES     72u
 #define KL_MAX_ITER         30u
 #define KL_MAX_E            9216u
+#define KL_MAX_COST_E       1536u
+#define KL_COST_SYM_BYTES   64u
 #define KL_DESC_BYTES       32u
 #define KL_CPL_BYTES        16u
 #define KL_HIST_BINS        32u
 
 /* ID */
-#define KL_ID_VALUE         0x4B4C0103u
+#define KL_ID_VALUE         0x4B4C0104u
 #define KL_ID_MAGIC_SHIFT   16u
 #define KL_ID_MAGIC_MASK    0xFFFF0000u
 #define KL_ID_MAJOR_SHIFT   8u
@@ -149,6 +151,10 @@
 #define KL_CODE_STATUS_BUSY          0x00000002u
 #define KL_CODE_STATUS_REASON_SHIFT  4u
 #define KL_CODE_STATUS_REASON_MASK   0x000000F0u
+/* ALIGNED bit r: k0[r] of a valid code is a multiple of 6, so OP 2 may use RV r */
+#define KL_CODE_STATUS_ALIGNED_SHIFT 8u
+#define KL_CODE_STATUS_ALIGNED_MASK  0x00000F00u
+#define KL_CODE_STATUS_ALIGNED(r)    (1u << (8u + (uint32_t)(r)))
 
 /* Commit refuse reasons */
 #define KL_REASON_OK             0u
@@ -199,7 +205,7 @@
 #define KL_DESC_SLOT_MASK      0x1F000000u
 #define KL_DESC_COMBINE        0x20000000u
 
-/* Descriptor word 1 */
+/* Descriptor word 1, E in bits for OP 0 and 1, in received symbols for OP 2 */
 #define KL_DESC_ITER_SHIFT     0u
 #define KL_DESC_ITER_MASK      0x0000001Fu
 #define KL_DESC_E_SHIFT        16u
@@ -207,6 +213,7 @@
 
 #define KL_OP_DECODE  0u
 #define KL_OP_ENCODE  1u
+#define KL_OP_COSTS   2u
 
 /* Descriptor as it sits in memory, little-endian */
 typedef struct {
