@@ -18,6 +18,11 @@ module kl_decoder
     input  logic           entry_rsp_valid,
     input  kl_ctx_wr_t     ctx_wr,
     input  logic           ctx_wr_valid,
+    input  kl_ctx_start_t  ctx_start,
+    input  kl_cost_wr_t    cost_wr,
+    input  logic           cost_wr_valid,
+    output logic           cost_wr_ready,
+    output logic           cost_wr_idle,
     input  req_t           dec_req,
     input  logic           dec_req_valid,
     output logic           dec_req_ready,
@@ -37,6 +42,8 @@ module kl_decoder
   // message path
   kl_lane_ctl_t msg_intr_ctl;
   kl_vn_llr_t [LANES-1:0] msg_intr_llr;
+  logic msg_intr_costs;
+  kl_lane_costs_t msg_intr_cost;
   kl_lane_ctl_t msg_cost_ctl;
   kl_lane_costs_t msg_cost;
   kl_msg_t [LANES-1:0] msg_other;
@@ -69,6 +76,8 @@ module kl_decoder
   // decision path
   kl_lane_ctl_t dec_intr_ctl;
   kl_vn_llr_t [LANES-1:0] dec_intr_llr;
+  logic dec_intr_costs;
+  kl_lane_costs_t dec_intr_cost;
   kl_lane_ctl_t dec_cost_ctl;
   kl_lane_costs_t dec_cost;
   kl_msg_t [LANES-1:0] dec_new;
@@ -97,6 +106,11 @@ module kl_decoder
       .entry_rsp_valid  (entry_rsp_valid),
       .ctx_wr           (ctx_wr),
       .ctx_wr_valid     (ctx_wr_valid),
+      .ctx_start        (ctx_start),
+      .cost_wr          (cost_wr),
+      .cost_wr_valid    (cost_wr_valid),
+      .cost_wr_ready    (cost_wr_ready),
+      .cost_wr_idle     (cost_wr_idle),
       .dec_req          (dec_req),
       .dec_req_valid    (dec_req_valid),
       .dec_req_ready    (dec_req_ready),
@@ -111,6 +125,8 @@ module kl_decoder
       .busy             (busy),
       .msg_intr_ctl     (msg_intr_ctl),
       .msg_intr_llr     (msg_intr_llr),
+      .msg_intr_costs   (msg_intr_costs),
+      .msg_intr_cost    (msg_intr_cost),
       .msg_other        (msg_other),
       .msg_uniform      (msg_uniform),
       .msg_other2       (msg_other2),
@@ -135,6 +151,8 @@ module kl_decoder
       .quot_found       (quot_found),
       .dec_intr_ctl     (dec_intr_ctl),
       .dec_intr_llr     (dec_intr_llr),
+      .dec_intr_costs   (dec_intr_costs),
+      .dec_intr_cost    (dec_intr_cost),
       .dec_new          (dec_new),
       .dec_other        (dec_other),
       .dec_uniform      (dec_uniform),
@@ -153,6 +171,8 @@ module kl_decoder
       .rst_n   (rst_n),
       .in_ctl  (msg_intr_ctl),
       .in_llr  (msg_intr_llr),
+      .in_costs(msg_intr_costs),
+      .in_cost (msg_intr_cost),
       .out_ctl (msg_cost_ctl),
       .out_cost(msg_cost)
   );
@@ -164,6 +184,8 @@ module kl_decoder
       .rst_n   (rst_n),
       .in_ctl  (dec_intr_ctl),
       .in_llr  (dec_intr_llr),
+      .in_costs(dec_intr_costs),
+      .in_cost (dec_intr_cost),
       .out_ctl (dec_cost_ctl),
       .out_cost(dec_cost)
   );

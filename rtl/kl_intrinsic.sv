@@ -1,7 +1,8 @@
 // Intrinsic symbol costs from the six soft LLRs of each lane's VN. On beat 0 we
 // form the half sums of the flipped-bit magnitudes for the low and the high
 // three bits of the symbol, eight of each, and hold them for the slot. Beat b
-// then adds the pairs for symbols 4b to 4b+3 and saturates at 255.
+// then adds the pairs for symbols 4b to 4b+3 and saturates at 255. A slot that
+// comes with symbol costs passes them through, four a beat, at the same latency.
 module kl_intrinsic
   import kl_pkg::*;
 #(
@@ -13,6 +14,8 @@ module kl_intrinsic
     input  logic                       rst_n,
     input  kl_lane_ctl_t               in_ctl,
     input  kl_vn_llr_t     [LANES-1:0] in_llr,
+    input  logic                       in_costs,
+    input  kl_lane_costs_t             in_cost,
     output kl_lane_ctl_t               out_ctl,
     output kl_lane_costs_t             out_cost
 );
@@ -29,6 +32,8 @@ module kl_intrinsic
 
   kl_lane_ctl_t ctl_q;
   logic load;
+  logic costs_q;
+  kl_lane_costs_t cost_q;
   half_sum_t [LANES-1:0][Halves-1:0] low_sum;
   half_sum_t [LANES-1:0][Halves-1:0] high_sum;
   half_sum_t [LANES-1:0][Halves-1:0] low_q;
@@ -75,13 +80,30 @@ module kl_intrinsic
     end
   end
 
+  // symbol costs of the slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      costs_q <= 1'b0;
+    end else if (load) begin
+      costs_q <= in_costs;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cost_q <= in_cost;
+  end
+
   // costs of the beat
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int j = 0; j < 4; j++) begin
         sum_t sum;
         sum = sum_t'(low_q[lane][{ctl_q.beat[0], 2'(j)}]) + sum_t'(high_q[lane][ctl_q.beat[BEAT_BITS-1:1]]);
-        out_cost[lane][j] <= sum > sum_t'(COST_MAX) ? kl_cost_t'(COST_MAX) : kl_cost_t'(sum);
+        if (costs_q) begin
+          out_cost[lane][j] <= cost_q[lane][j];
+        end else begin
+          out_cost[lane][j] <= sum > sum_t'(COST_MAX) ? kl_cost_t'(COST_MAX) : kl_cost_t'(sum);
+        end
       end
     end
   end

@@ -21,6 +21,11 @@ module kl_layer
     input  logic                         entry_rsp_valid,
     input  kl_ctx_wr_t                   ctx_wr,
     input  logic                         ctx_wr_valid,
+    input  kl_ctx_start_t                ctx_start,
+    input  kl_cost_wr_t                  cost_wr,
+    input  logic                         cost_wr_valid,
+    output logic                         cost_wr_ready,
+    output logic                         cost_wr_idle,
     input  req_t                         dec_req,
     input  logic                         dec_req_valid,
     output logic                         dec_req_ready,
@@ -37,6 +42,8 @@ module kl_layer
     output logic                         busy,
     output kl_lane_ctl_t                 msg_intr_ctl,
     output kl_vn_llr_t     [  LANES-1:0] msg_intr_llr,
+    output logic                         msg_intr_costs,
+    output kl_lane_costs_t               msg_intr_cost,
     output kl_msg_t        [  LANES-1:0] msg_other,
     output logic           [  LANES-1:0] msg_uniform,
     output kl_msg_t        [  LANES-1:0] msg_other2,
@@ -61,6 +68,8 @@ module kl_layer
     input  kl_found_t      [  LANES-1:0] quot_found,
     output kl_lane_ctl_t                 dec_intr_ctl,
     output kl_vn_llr_t     [  LANES-1:0] dec_intr_llr,
+    output logic                         dec_intr_costs,
+    output kl_lane_costs_t               dec_intr_cost,
     output kl_msg_t        [  LANES-1:0] dec_new,
     output kl_msg_t        [  LANES-1:0] dec_other,
     output logic           [  LANES-1:0] dec_uniform,
@@ -132,10 +141,13 @@ module kl_layer
   kl_sym_t [DEC_SLOTS-1:0][LANES-1:0] dec_rd_data;
 
   // memory ports
+  logic [CONTEXTS-1:0] ctx_costs;
   logic fe_llr_en;
+  logic fe_llr_high;
+  logic fe_llr_costs;
   logic [CTX_BITS-1:0] fe_llr_ctx;
   kl_bank_addr_t fe_llr_addr;
-  kl_vn_llr_t [LANES-1:0] fe_llr_data;
+  kl_ctx_word_t [LANES-1:0] fe_llr_data;
   logic fe_msg_en;
   logic fe_msg_en2;
   kl_dslot_t fe_msg_slot;
@@ -145,9 +157,11 @@ module kl_layer
   kl_msg_t [LANES-1:0] fe_msg_data;
   kl_msg_t [LANES-1:0] fe_msg_data2;
   logic be_llr_en;
+  logic be_llr_high;
+  logic be_llr_costs;
   logic [CTX_BITS-1:0] be_llr_ctx;
   kl_bank_addr_t be_llr_addr;
-  kl_vn_llr_t [LANES-1:0] be_llr_data;
+  kl_ctx_word_t [LANES-1:0] be_llr_data;
   logic be_msg_en;
   logic be_msg_en2;
   kl_dslot_t be_msg_slot;
@@ -195,6 +209,7 @@ module kl_layer
       .dec_req        (dec_req),
       .dec_req_valid  (dec_req_valid),
       .dec_req_ready  (dec_req_ready),
+      .ctx_costs      (ctx_costs),
       .slot_idle      (slot_idle),
       .slot_load      (slot_load),
       .slot_loaded    (slot_loaded),
@@ -277,6 +292,8 @@ module kl_layer
       .ent_index   (fe_ent_index),
       .ent_link    (fe_link),
       .llr_en      (fe_llr_en),
+      .llr_high    (fe_llr_high),
+      .llr_costs   (fe_llr_costs),
       .llr_ctx     (fe_llr_ctx),
       .llr_addr    (fe_llr_addr),
       .llr_data    (fe_llr_data),
@@ -290,6 +307,8 @@ module kl_layer
       .msg_data2   (fe_msg_data2),
       .intr_ctl    (msg_intr_ctl),
       .intr_llr    (msg_intr_llr),
+      .intr_costs  (msg_intr_costs),
+      .intr_cost   (msg_intr_cost),
       .vnu_other   (msg_other),
       .vnu_uniform (msg_uniform),
       .vnu_other2  (msg_other2),
@@ -334,6 +353,8 @@ module kl_layer
       .wr_addr        (wr_msg_addr),
       .wr_data        (wr_msg_data),
       .llr_en         (be_llr_en),
+      .llr_high       (be_llr_high),
+      .llr_costs      (be_llr_costs),
       .llr_ctx        (be_llr_ctx),
       .llr_addr       (be_llr_addr),
       .llr_data       (be_llr_data),
@@ -347,6 +368,8 @@ module kl_layer
       .msg_data2      (be_msg_data2),
       .intr_ctl       (dec_intr_ctl),
       .intr_llr       (dec_intr_llr),
+      .intr_costs     (dec_intr_costs),
+      .intr_cost      (dec_intr_cost),
       .vnu_new        (dec_new),
       .vnu_other      (dec_other),
       .vnu_uniform    (dec_uniform),
@@ -372,46 +395,56 @@ module kl_layer
   kl_layer_mem #(
       .Cfg(Cfg)
   ) u_mem (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ctx_wr      (ctx_wr),
-      .ctx_wr_valid(ctx_wr_valid),
-      .fe_llr_en   (fe_llr_en),
-      .fe_llr_ctx  (fe_llr_ctx),
-      .fe_llr_addr (fe_llr_addr),
-      .fe_llr_data (fe_llr_data),
-      .be_llr_en   (be_llr_en),
-      .be_llr_ctx  (be_llr_ctx),
-      .be_llr_addr (be_llr_addr),
-      .be_llr_data (be_llr_data),
-      .fe_msg_en   (fe_msg_en),
-      .fe_msg_en2  (fe_msg_en2),
-      .fe_msg_slot (fe_msg_slot),
-      .fe_msg_half (fe_msg_half),
-      .fe_msg_half2(fe_msg_half2),
-      .fe_msg_addr (fe_msg_addr),
-      .fe_msg_data (fe_msg_data),
-      .fe_msg_data2(fe_msg_data2),
-      .be_msg_en   (be_msg_en),
-      .be_msg_en2  (be_msg_en2),
-      .be_msg_slot (be_msg_slot),
-      .be_msg_half (be_msg_half),
-      .be_msg_half2(be_msg_half2),
-      .be_msg_addr (be_msg_addr),
-      .be_msg_data (be_msg_data),
-      .be_msg_data2(be_msg_data2),
-      .wr_msg_en   (wr_msg_en),
-      .wr_msg_slot (wr_msg_slot),
-      .wr_msg_half (wr_msg_half),
-      .wr_msg_addr (wr_msg_addr),
-      .wr_msg_data (wr_msg_data),
-      .dec_wr_en   (dec_wr_en),
-      .dec_wr_slot (dec_wr_slot),
-      .dec_wr_addr (dec_wr_addr),
-      .dec_wr_data (dec_wr_data),
-      .dec_rd_en   (dec_rd_en),
-      .dec_rd_addr (dec_rd_addr),
-      .dec_rd_data (dec_rd_data)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctx_wr       (ctx_wr),
+      .ctx_wr_valid (ctx_wr_valid),
+      .ctx_start    (ctx_start),
+      .cost_wr      (cost_wr),
+      .cost_wr_valid(cost_wr_valid),
+      .cost_wr_ready(cost_wr_ready),
+      .cost_wr_idle (cost_wr_idle),
+      .ctx_costs    (ctx_costs),
+      .fe_llr_en    (fe_llr_en),
+      .fe_llr_high  (fe_llr_high),
+      .fe_llr_costs (fe_llr_costs),
+      .fe_llr_ctx   (fe_llr_ctx),
+      .fe_llr_addr  (fe_llr_addr),
+      .fe_llr_data  (fe_llr_data),
+      .be_llr_en    (be_llr_en),
+      .be_llr_high  (be_llr_high),
+      .be_llr_costs (be_llr_costs),
+      .be_llr_ctx   (be_llr_ctx),
+      .be_llr_addr  (be_llr_addr),
+      .be_llr_data  (be_llr_data),
+      .fe_msg_en    (fe_msg_en),
+      .fe_msg_en2   (fe_msg_en2),
+      .fe_msg_slot  (fe_msg_slot),
+      .fe_msg_half  (fe_msg_half),
+      .fe_msg_half2 (fe_msg_half2),
+      .fe_msg_addr  (fe_msg_addr),
+      .fe_msg_data  (fe_msg_data),
+      .fe_msg_data2 (fe_msg_data2),
+      .be_msg_en    (be_msg_en),
+      .be_msg_en2   (be_msg_en2),
+      .be_msg_slot  (be_msg_slot),
+      .be_msg_half  (be_msg_half),
+      .be_msg_half2 (be_msg_half2),
+      .be_msg_addr  (be_msg_addr),
+      .be_msg_data  (be_msg_data),
+      .be_msg_data2 (be_msg_data2),
+      .wr_msg_en    (wr_msg_en),
+      .wr_msg_slot  (wr_msg_slot),
+      .wr_msg_half  (wr_msg_half),
+      .wr_msg_addr  (wr_msg_addr),
+      .wr_msg_data  (wr_msg_data),
+      .dec_wr_en    (dec_wr_en),
+      .dec_wr_slot  (dec_wr_slot),
+      .dec_wr_addr  (dec_wr_addr),
+      .dec_wr_data  (dec_wr_data),
+      .dec_rd_en    (dec_rd_en),
+      .dec_rd_addr  (dec_rd_addr),
+      .dec_rd_data  (dec_rd_data)
   );
 
   // syndrome passes, one per slot, sharing the decision read port with the copy
@@ -560,7 +593,29 @@ module kl_layer
     end
   end
 
+  // Contexts between the start of their load and the job that decodes them
+  logic [CONTEXTS-1:0] loading_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loading_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (dec_req_valid && dec_req_ready && dec_req.ctx == CTX_BITS'(ctx)) loading_q[ctx] <= 1'b0;
+        if (ctx_start.valid && ctx_start.ctx == CTX_BITS'(ctx)) loading_q[ctx] <= 1'b1;
+      end
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!fe_llr_en || !loading_q[fe_llr_ctx]) && (!be_llr_en || !loading_q[be_llr_ctx]))
+  else
+    $error(
+        "kl_layer: read of intrinsic context %0d while it is being loaded",
+        fe_llr_en && loading_q[fe_llr_ctx] ? fe_llr_ctx : be_llr_ctx
+    );
+
   assert property (@(posedge clk) disable iff (!rst_n) be_msg_en |-> write_count(
       be_msg_slot, be_msg_half, be_msg_addr
   ) == seen_q[u_back.write_edge_q.tag][u_back.write_edge_q.edge_idx][0])
@@ -597,6 +652,22 @@ module kl_layer
     assert property (@(posedge clk) disable iff (!rst_n)
         ctx_wr_valid && slot_decoding[slot] |-> ctx_wr.ctx != slot_cfg[slot].ctx)
     else $error("kl_layer: context %0d written while slot %0d decodes from it", ctx_wr.ctx, slot);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cost_wr_valid && slot_decoding[slot] |-> cost_wr.ctx != slot_cfg[slot].ctx)
+    else
+      $error(
+          "kl_layer: costs written to context %0d while slot %0d decodes from it", cost_wr.ctx, slot
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_start.valid && slot_decoding[slot] |-> ctx_start.ctx != slot_cfg[slot].ctx)
+    else
+      $error(
+          "kl_layer: load of context %0d started while slot %0d decodes from it",
+          ctx_start.ctx,
+          slot
+      );
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

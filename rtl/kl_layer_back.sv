@@ -1,8 +1,9 @@
 // Writeback of the decoder passes. Each edge leaving the CNP is divided by its
 // coefficient, gathered into a whole message per lane and written to its half through
 // the rotation. For the column's last edge in layer order the decision path then reads
-// the LLRs and the other one or two halves of the same VNs and writes the VNU's decisions. As in
-// the front end, each edge's registers are keyed on its beat 0 and live for 16 cycles.
+// the intrinsics and the other one or two halves of the same VNs and writes the VNU's
+// decisions. As in the front end, each edge's registers are keyed on its beat 0 and live
+// for 16 cycles, and a cost slot reads both words of its VNs.
 module kl_layer_back
   import kl_pkg::*;
   import kl_layer_pkg::*;
@@ -37,9 +38,11 @@ module kl_layer_back
     output kl_bank_addr_t                                  wr_addr,
     output kl_msg_t        [        LANES-1:0]             wr_data,
     output logic                                           llr_en,
+    output logic                                           llr_high,
+    output logic                                           llr_costs,
     output logic           [     CTX_BITS-1:0]             llr_ctx,
     output kl_bank_addr_t                                  llr_addr,
-    input  kl_vn_llr_t     [        LANES-1:0]             llr_data,
+    input  kl_ctx_word_t   [        LANES-1:0]             llr_data,
     output logic                                           msg_en,
     output logic                                           msg_en2,
     output kl_dslot_t                                      msg_slot,
@@ -50,6 +53,8 @@ module kl_layer_back
     input  kl_msg_t        [        LANES-1:0]             msg_data2,
     output kl_lane_ctl_t                                   intr_ctl,
     output kl_vn_llr_t     [        LANES-1:0]             intr_llr,
+    output logic                                           intr_costs,
+    output kl_lane_costs_t                                 intr_cost,
     output kl_msg_t        [        LANES-1:0]             vnu_new,
     output kl_msg_t        [        LANES-1:0]             vnu_other,
     output logic           [        LANES-1:0]             vnu_uniform,
@@ -81,6 +86,8 @@ module kl_layer_back
   localparam int unsigned AtShorten = AtIndex + 1;
   localparam int unsigned AtLlrRead = OUT_LLR_READ_AT;
   localparam int unsigned AtLlrData = AtLlrRead + 1;
+  localparam int unsigned AtHighRead = AtLlrRead + HIGH_READ_GAP;
+  localparam int unsigned AtHighData = AtHighRead + 1;
   localparam int unsigned AtMsgRead = OUT_MSG_READ_AT;
   localparam int unsigned AtMsgData = AtMsgRead + 1;
   localparam int unsigned AtWrite = OUT_MSG_WRITE_AT;
@@ -104,6 +111,7 @@ module kl_layer_back
     logic                 uniform;
     logic                 uniform2;
     logic [CTX_BITS-1:0]  ctx;
+    logic                 costs;
     kl_cost_t             offset;
   } place_t;
 
@@ -141,7 +149,14 @@ module kl_layer_back
   kl_msg_t [LANES-1:0] new_q;
   logic msg_read_q;
   logic msg_read2_q;
+  kl_vn_llr_t [LANES-1:0] llr_words;
   kl_vn_llr_t [LANES-1:0] llr_lanes;
+  logic high_read;
+  logic cost_load;
+  logic [BEAT_BITS-1:0] cost_rotation_q;
+  logic [LANES-1:0][HOLD_BITS-1:0] hold_q;
+  logic [LANES-1:0][SLICE_BITS-1:0] slices;
+  logic [LANES-1:0][SLICE_BITS-1:0] cost_lanes;
   kl_msg_t [LANES-1:0] msg_lanes;
   kl_msg_t [LANES-1:0] msg2_lanes;
   kl_sym_t [LANES-1:0] dec_banks;
@@ -227,6 +242,7 @@ module kl_layer_back
   assign place.uniform = !processed_pad[edge_q.link.other_lo];
   assign place.uniform2 = !edge_q.link.three || !processed_pad[edge_q.link.other_hi];
   assign place.ctx = cfg.ctx;
+  assign place.costs = cfg.costs;
   assign place.offset = cfg.offset;
 
   always_ff @(posedge clk) begin
@@ -278,9 +294,19 @@ module kl_layer_back
   assign wr_addr = write_place_q.addr;
 
   // decision path reads
-  assign llr_en = at[AtLlrRead] && edge_q.link.upper && live[edge_q.tag];
-  assign llr_ctx = place_q.ctx;
-  assign llr_addr = place_q.addr;
+  // The second word of a cost slot is read after the edge's place moved on to the write
+  // registers.
+  assign high_read = at[AtHighRead] && write_place_q.costs;
+  assign llr_en = (at[AtLlrRead] && edge_q.link.upper && live[edge_q.tag]) ||
+      (high_read && write_edge_q.link.upper && live[write_edge_q.tag]);
+  assign llr_high = at[AtHighRead];
+  assign llr_costs = at[AtHighRead] ? write_place_q.costs : place_q.costs;
+  assign llr_ctx = at[AtHighRead] ? write_place_q.ctx : place_q.ctx;
+  assign llr_addr = at[AtHighRead] ? write_place_q.addr : place_q.addr;
+
+  for (genvar bank = 0; bank < LANES; bank++) begin : g_llr_word
+    assign llr_words[bank] = llr_data[bank][LLR_WORD_BITS-1:0];
+  end
 
   kl_layer_rot #(
       .Cfg    (Cfg),
@@ -288,9 +314,39 @@ module kl_layer_back
       .ToBanks(1'b0)
   ) u_llr_rot (
       .rotation(place_q.rotation),
-      .in      (llr_data),
+      .in      (llr_words),
       .out     (llr_lanes)
   );
+
+  // symbol costs, four a lane a beat, as in the front end
+  assign cost_load = write_place_q.costs && (at[AtLlrData] || at[AtHighData]);
+
+  always_ff @(posedge clk) begin
+    if (at[AtLlrRead]) cost_rotation_q <= place_q.rotation;
+  end
+
+  for (genvar bank = 0; bank < LANES; bank++) begin : g_hold
+    assign slices[bank] = cost_load ? llr_data[bank][SLICE_BITS-1:0] : hold_q[bank][SLICE_BITS-1:0];
+
+    always_ff @(posedge clk) begin
+      hold_q[bank] <= cost_load ? llr_data[bank][CTX_WORD_BITS-1:SLICE_BITS] :
+          hold_q[bank] >> SLICE_BITS;
+    end
+  end
+
+  kl_layer_rot #(
+      .Cfg    (Cfg),
+      .Width  (SLICE_BITS),
+      .ToBanks(1'b0)
+  ) u_cost_rot (
+      .rotation(cost_rotation_q),
+      .in      (slices),
+      .out     (cost_lanes)
+  );
+
+  always_ff @(posedge clk) begin
+    intr_cost <= cost_lanes;
+  end
 
   assign msg_en    = at[AtMsgRead] && write_edge_q.link.upper && live[write_edge_q.tag];
   assign msg_en2   = msg_en && write_edge_q.link.three;
@@ -359,7 +415,10 @@ module kl_layer_back
 
   // A killed pass reads nothing, so its stale word goes on as uniform
   always_ff @(posedge clk) begin
-    if (at[AtLlrData]) intr_llr <= llr_lanes;
+    if (at[AtLlrData]) begin
+      intr_llr   <= llr_lanes;
+      intr_costs <= write_place_q.costs;
+    end
     if (at[AtMsgData]) begin
       vnu_other    <= msg_lanes;
       vnu_uniform  <= {LANES{write_place_q.uniform || !msg_read_q}};

@@ -1,50 +1,56 @@
 // Front end of the decoder passes. For every edge slot of an issued pass it looks up the
-// base entry, reads the 16 VNs' LLRs and the messages of the column's one or two other
-// edges through the rotation, and starts the message path with one control word per beat. Every step is keyed on the
-// edge slot's beat 0, so an edge's registers are reloaded only 16 cycles later.
+// base entry, reads the 16 VNs' intrinsics and the messages of the column's one or two
+// other edges through the rotation, and starts the message path with one control word per
+// beat. Every step is keyed on the edge slot's beat 0, so an edge's registers are reloaded
+// only 16 cycles later. A cost slot reads both words of its VNs and hands four costs a
+// lane to the intrinsic stage on every beat.
 module kl_layer_front
   import kl_pkg::*;
   import kl_layer_pkg::*;
 #(
     parameter kl_cfg_t Cfg = KL_CFG
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic                                       issue,
-    input  kl_pass_t                                   issue_pass,
-    input  kl_slot_cfg_t  [ DEC_SLOTS-1:0]             slot_cfg,
-    input  logic          [ DEC_SLOTS-1:0][MAX_MB-1:0] processed,
-    input  logic          [      TAGS-1:0]             live,
-    output kl_dslot_t                                  ent_slot,
-    output logic          [ENTRY_BITS-1:0]             ent_index,
-    input  kl_link_t                                   ent_link,
-    output logic                                       llr_en,
-    output logic          [  CTX_BITS-1:0]             llr_ctx,
-    output kl_bank_addr_t                              llr_addr,
-    input  kl_vn_llr_t    [     LANES-1:0]             llr_data,
-    output logic                                       msg_en,
-    output logic                                       msg_en2,
-    output kl_dslot_t                                  msg_slot,
-    output kl_half_t                                   msg_half,
-    output kl_half_t                                   msg_half2,
-    output kl_bank_addr_t                              msg_addr,
-    input  kl_msg_t       [     LANES-1:0]             msg_data,
-    input  kl_msg_t       [     LANES-1:0]             msg_data2,
-    output kl_lane_ctl_t                               intr_ctl,
-    output kl_vn_llr_t    [     LANES-1:0]             intr_llr,
-    output kl_msg_t       [     LANES-1:0]             vnu_other,
-    output logic          [     LANES-1:0]             vnu_uniform,
-    output kl_msg_t       [     LANES-1:0]             vnu_other2,
-    output logic          [     LANES-1:0]             vnu_uniform2,
-    output logic          [     LANES-1:0]             vnu_shorten,
-    output kl_cost_t                                   vnu_offset,
-    output kl_sym_t                                    mul_coef,
-    output kl_cost_t                                   cnp_offset,
-    output logic                                       chk_read,
-    output logic                                       chk_read2,
-    output kl_dslot_t                                  chk_slot,
-    output logic          [  ROW_BITS-1:0]             chk_layer,
-    output logic          [  ROW_BITS-1:0]             chk_layer2
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        issue,
+    input  kl_pass_t                                    issue_pass,
+    input  kl_slot_cfg_t   [ DEC_SLOTS-1:0]             slot_cfg,
+    input  logic           [ DEC_SLOTS-1:0][MAX_MB-1:0] processed,
+    input  logic           [      TAGS-1:0]             live,
+    output kl_dslot_t                                   ent_slot,
+    output logic           [ENTRY_BITS-1:0]             ent_index,
+    input  kl_link_t                                    ent_link,
+    output logic                                        llr_en,
+    output logic                                        llr_high,
+    output logic                                        llr_costs,
+    output logic           [  CTX_BITS-1:0]             llr_ctx,
+    output kl_bank_addr_t                               llr_addr,
+    input  kl_ctx_word_t   [     LANES-1:0]             llr_data,
+    output logic                                        msg_en,
+    output logic                                        msg_en2,
+    output kl_dslot_t                                   msg_slot,
+    output kl_half_t                                    msg_half,
+    output kl_half_t                                    msg_half2,
+    output kl_bank_addr_t                               msg_addr,
+    input  kl_msg_t        [     LANES-1:0]             msg_data,
+    input  kl_msg_t        [     LANES-1:0]             msg_data2,
+    output kl_lane_ctl_t                                intr_ctl,
+    output kl_vn_llr_t     [     LANES-1:0]             intr_llr,
+    output logic                                        intr_costs,
+    output kl_lane_costs_t                              intr_cost,
+    output kl_msg_t        [     LANES-1:0]             vnu_other,
+    output logic           [     LANES-1:0]             vnu_uniform,
+    output kl_msg_t        [     LANES-1:0]             vnu_other2,
+    output logic           [     LANES-1:0]             vnu_uniform2,
+    output logic           [     LANES-1:0]             vnu_shorten,
+    output kl_cost_t                                    vnu_offset,
+    output kl_sym_t                                     mul_coef,
+    output kl_cost_t                                    cnp_offset,
+    output logic                                        chk_read,
+    output logic                                        chk_read2,
+    output kl_dslot_t                                   chk_slot,
+    output logic           [  ROW_BITS-1:0]             chk_layer,
+    output logic           [  ROW_BITS-1:0]             chk_layer2
 );
 
   localparam int unsigned Events = 32;
@@ -54,6 +60,8 @@ module kl_layer_front
   localparam int unsigned AtShorten = AtIndex + 1;
   localparam int unsigned AtLlrRead = LLR_READ_AT - 1;
   localparam int unsigned AtLlrData = AtLlrRead + 1;
+  localparam int unsigned AtHighRead = AtLlrRead + HIGH_READ_GAP;
+  localparam int unsigned AtHighData = AtHighRead + 1;
   localparam int unsigned AtMsgRead = MSG_READ_AT - 1;
   localparam int unsigned AtMsgData = AtMsgRead + 1;
   localparam int unsigned AtCoefHold = 15;
@@ -102,13 +110,20 @@ module kl_layer_front
   kl_half_t half_q;
   kl_half_t half2_q;
   logic [CTX_BITS-1:0] ctx_q;
+  logic costs_q;
   kl_cost_t offset_q;
   logic [ROW_BITS-1:0] other_q;
   logic [ROW_BITS-1:0] other2_q;
   kl_sym_t coef_hold_q;
   kl_cost_t offset_hold_q;
 
+  kl_vn_llr_t [LANES-1:0] llr_words;
   kl_vn_llr_t [LANES-1:0] llr_lanes;
+  logic cost_load;
+  logic [BEAT_BITS-1:0] cost_rotation_q;
+  logic [LANES-1:0][HOLD_BITS-1:0] hold_q;
+  logic [LANES-1:0][SLICE_BITS-1:0] slices;
+  logic [LANES-1:0][SLICE_BITS-1:0] cost_lanes;
   kl_msg_t [LANES-1:0] msg_lanes;
   kl_msg_t [LANES-1:0] msg2_lanes;
 
@@ -204,6 +219,7 @@ module kl_layer_front
       half_q     <= kl_other_lo_half(link_q.half);
       half2_q    <= kl_other_hi_half(link_q.half);
       ctx_q      <= cfg.ctx;
+      costs_q    <= cfg.costs;
       offset_q   <= cfg.offset;
       other_q    <= link_q.other_lo;
       other2_q   <= link_q.other_hi;
@@ -211,12 +227,18 @@ module kl_layer_front
     if (at[AtShorten]) shorten_q <= shorten;
   end
 
-  // LLR read
+  // intrinsic reads
   // We read nothing for a pass dropped at a frame's end, because its slot may already
   // hold the next job's code.
-  assign llr_en   = at[AtLlrRead] && live[tag_q];
-  assign llr_ctx  = ctx_q;
+  assign llr_en = (at[AtLlrRead] || at[AtHighRead] && costs_q) && live[tag_q];
+  assign llr_high = at[AtHighRead];
+  assign llr_costs = costs_q;
+  assign llr_ctx = ctx_q;
   assign llr_addr = addr_q;
+
+  for (genvar bank = 0; bank < LANES; bank++) begin : g_llr_word
+    assign llr_words[bank] = llr_data[bank][LLR_WORD_BITS-1:0];
+  end
 
   kl_layer_rot #(
       .Cfg    (Cfg),
@@ -224,12 +246,48 @@ module kl_layer_front
       .ToBanks(1'b0)
   ) u_llr_rot (
       .rotation(rotation_q),
-      .in      (llr_data),
+      .in      (llr_words),
       .out     (llr_lanes)
   );
 
   always_ff @(posedge clk) begin
-    if (at[AtLlrData]) intr_llr <= llr_lanes;
+    if (at[AtLlrData]) begin
+      intr_llr   <= llr_lanes;
+      intr_costs <= costs_q;
+    end
+  end
+
+  // symbol costs, four a lane a beat
+  // A word's first slice goes straight from the RAM to the lanes and the other seven
+  // shift out of a holding register, because the decision path's reads of the same
+  // context change the RAM output in between.
+  assign cost_load = costs_q && (at[AtLlrData] || at[AtHighData]);
+
+  always_ff @(posedge clk) begin
+    if (at[AtLlrRead]) cost_rotation_q <= rotation_q;
+  end
+
+  for (genvar bank = 0; bank < LANES; bank++) begin : g_hold
+    assign slices[bank] = cost_load ? llr_data[bank][SLICE_BITS-1:0] : hold_q[bank][SLICE_BITS-1:0];
+
+    always_ff @(posedge clk) begin
+      hold_q[bank] <= cost_load ? llr_data[bank][CTX_WORD_BITS-1:SLICE_BITS] :
+          hold_q[bank] >> SLICE_BITS;
+    end
+  end
+
+  kl_layer_rot #(
+      .Cfg    (Cfg),
+      .Width  (SLICE_BITS),
+      .ToBanks(1'b0)
+  ) u_cost_rot (
+      .rotation(cost_rotation_q),
+      .in      (slices),
+      .out     (cost_lanes)
+  );
+
+  always_ff @(posedge clk) begin
+    intr_cost <= cost_lanes;
   end
 
   assign intr_ctl = ctl_q[CtlDelay-1];

@@ -1,7 +1,6 @@
-// Job intake of the decoder. A job takes the lowest free decoder slot and its code's
-// entries are read from the code table into the slot's own table, rows in order, each
-// with the message half and other block rows that the commit worked out for it. The slot
-// starts decoding when its table is complete.
+// Job intake of the decoder. A job takes the lowest free decoder slot, and its code's entries are
+// read into the slot's own table in row order, each with the half and other rows from the commit.
+// The slot decodes once the table is complete, in the kind that its context was loaded with.
 module kl_layer_jobs
   import kl_pkg::*;
   import kl_layer_pkg::*;
@@ -22,6 +21,7 @@ module kl_layer_jobs
     input  req_t                                            dec_req,
     input  logic                                            dec_req_valid,
     output logic                                            dec_req_ready,
+    input  logic           [  CONTEXTS-1:0]                 ctx_costs,
     input  logic           [ DEC_SLOTS-1:0]                 slot_idle,
     output logic           [ DEC_SLOTS-1:0]                 slot_load,
     output logic           [ DEC_SLOTS-1:0]                 slot_loaded,
@@ -139,6 +139,7 @@ module kl_layer_jobs
       if (slot_load[slot]) begin
         slot_cfg[slot].job <= dec_req.job;
         slot_cfg[slot].ctx <= dec_req.ctx;
+        slot_cfg[slot].costs <= ctx_costs[dec_req.ctx];
         slot_cfg[slot].iter_limit <= dec_req.iter_limit;
         slot_cfg[slot].offset <= dec_req.offset;
         slot_cfg[slot].kind <= code.cnp_kind;

@@ -1,4 +1,7 @@
-// Frame memories of the decoder: LLR contexts, messages and decisions
+// Frame memories of the decoder: intrinsic contexts, messages and decisions. A context
+// holds bit LLRs or symbol costs, as the start of its load tagged it. Bit LLRs arrive a
+// column word of 16 VNs at a time with no ready, symbol costs one VN at a time through a
+// port with back-pressure that adds a repeated VN's costs onto the stored ones.
 module kl_layer_mem
   import kl_pkg::*;
   import kl_layer_pkg::*;
@@ -9,14 +12,24 @@ module kl_layer_mem
     input  logic                                     rst_n,
     input  kl_ctx_wr_t                               ctx_wr,
     input  logic                                     ctx_wr_valid,
+    input  kl_ctx_start_t                            ctx_start,
+    input  kl_cost_wr_t                              cost_wr,
+    input  logic                                     cost_wr_valid,
+    output logic                                     cost_wr_ready,
+    output logic                                     cost_wr_idle,
+    output logic          [ CONTEXTS-1:0]            ctx_costs,
     input  logic                                     fe_llr_en,
+    input  logic                                     fe_llr_high,
+    input  logic                                     fe_llr_costs,
     input  logic          [ CTX_BITS-1:0]            fe_llr_ctx,
     input  kl_bank_addr_t                            fe_llr_addr,
-    output kl_vn_llr_t    [    LANES-1:0]            fe_llr_data,
+    output kl_ctx_word_t  [    LANES-1:0]            fe_llr_data,
     input  logic                                     be_llr_en,
+    input  logic                                     be_llr_high,
+    input  logic                                     be_llr_costs,
     input  logic          [ CTX_BITS-1:0]            be_llr_ctx,
     input  kl_bank_addr_t                            be_llr_addr,
-    output kl_vn_llr_t    [    LANES-1:0]            be_llr_data,
+    output kl_ctx_word_t  [    LANES-1:0]            be_llr_data,
     input  logic                                     fe_msg_en,
     input  logic                                     fe_msg_en2,
     input  kl_dslot_t                                fe_msg_slot,
@@ -48,6 +61,30 @@ module kl_layer_mem
 );
 
   typedef kl_msg_t [LANES-1:0] lanes_t;
+  typedef logic [CTX_WORD_BITS/COST_BITS-1:0][COST_BITS-1:0] word_costs_t;
+
+  typedef enum logic [2:0] {
+    COST_IDLE,
+    COST_READ_LOW,
+    COST_READ_HIGH,
+    COST_WRITE_LOW,
+    COST_WRITE_HIGH
+  } cost_state_e;
+
+  // per label, saturating at the top cost
+  function automatic kl_ctx_word_t add_costs(kl_ctx_word_t stored, kl_ctx_word_t arriving);
+    word_costs_t stored_costs;
+    word_costs_t arriving_costs;
+    word_costs_t sum_costs;
+    logic [COST_BITS:0] sum;
+    stored_costs   = stored;
+    arriving_costs = arriving;
+    for (int label = 0; label < CTX_WORD_BITS / COST_BITS; label++) begin
+      sum = {1'b0, stored_costs[label]} + {1'b0, arriving_costs[label]};
+      sum_costs[label] = sum[COST_BITS] ? COST_BITS'(COST_MAX) : sum[COST_BITS-1:0];
+    end
+    return sum_costs;
+  endfunction
 
   function automatic lanes_t pick_half(kl_msg_t [HALVES-1:0][LANES-1:0] words, kl_half_t half);
     case (half)
@@ -63,15 +100,34 @@ module kl_layer_mem
   logic unused_index;
   logic [CTX_BITS-1:0] fe_llr_ctx_q;
   logic [CTX_BITS-1:0] be_llr_ctx_q;
+  logic [LANES-1:0] fe_zero_q;
+  logic [LANES-1:0] be_zero_q;
   kl_half_t fe_msg_half_q;
   kl_half_t fe_msg_half2_q;
   kl_half_t be_msg_half_q;
   kl_half_t be_msg_half2_q;
-  kl_vn_llr_t [CONTEXTS-1:0][LANES-1:0] llr_rdata;
+  kl_ctx_word_t [CONTEXTS-1:0][LANES-1:0] llr_rdata;
   kl_msg_t [HALVES-1:0][LANES-1:0] msg_rdata;
   logic [HALVES-1:0] fe_hits;
   logic [HALVES-1:0] be_hits;
   logic [HALVES-1:0] writes;
+
+  // context tags and written flags
+  logic [CONTEXTS-1:0] costs_q;
+  logic [CONTEXTS-1:0][LANES-1:0][VN_WORDS-1:0] written_q;
+
+  // cost load
+  cost_state_e cost_state_q;
+  logic cost_accept;
+  kl_word_t cost_word;
+  logic cost_seen;
+  logic cost_add_q;
+  logic [CTX_BITS-1:0] cost_ctx_q;
+  logic [BEAT_BITS-1:0] cost_bank_q;
+  kl_word_t cost_word_q;
+  kl_ctx_word_t [1:0] cost_q;
+  logic [CONTEXTS-1:0][LANES-1:0] cost_sel_q;
+  kl_ctx_word_t cost_rdata;
 
   // context write words
   kl_layer_index #(
@@ -101,7 +157,90 @@ module kl_layer_mem
     if (be_msg_en2) be_msg_half2_q <= be_msg_half2;
   end
 
-  // LLR contexts
+  // context tags and written flags
+  // A cost load marks its context unwritten at its start, so that a VN it never writes
+  // reads as 64 zero costs without a clear of the RAM.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      costs_q   <= '0;
+      written_q <= '0;
+    end else begin
+      if (ctx_start.valid) begin
+        costs_q[ctx_start.ctx] <= ctx_start.costs;
+        if (ctx_start.costs) written_q[ctx_start.ctx] <= '0;
+      end
+      if (cost_accept) written_q[cost_wr.ctx][cost_wr.lane][cost_word] <= 1'b1;
+    end
+  end
+
+  assign ctx_costs = costs_q;
+
+  // A bit-LLR word is never zeroed, because its context's flags are left as they were
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < LANES; bank++) begin
+      if (fe_llr_en) begin
+        fe_zero_q[bank] <= costs_q[fe_llr_ctx] && !written_q[fe_llr_ctx][bank][fe_llr_addr[bank]];
+      end
+      if (be_llr_en) begin
+        be_zero_q[bank] <= costs_q[be_llr_ctx] && !written_q[be_llr_ctx][bank][be_llr_addr[bank]];
+      end
+    end
+  end
+
+  // cost load
+  // A VN written before in this load is read, summed and written back, which takes four
+  // cycles against two for its first write.
+  assign cost_word = kl_pack_word(cost_wr.col, PASS_BITS'(cost_wr.word));
+  assign cost_seen = written_q[cost_wr.ctx][cost_wr.lane][cost_word];
+  assign cost_wr_ready = cost_state_q == COST_IDLE || cost_state_q == COST_WRITE_HIGH;
+  assign cost_wr_idle = cost_state_q == COST_IDLE;
+  assign cost_accept = cost_wr_valid && cost_wr_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cost_state_q <= COST_IDLE;
+      cost_sel_q   <= '0;
+    end else begin
+      case (cost_state_q)
+        COST_READ_LOW:  cost_state_q <= COST_READ_HIGH;
+        COST_READ_HIGH: cost_state_q <= COST_WRITE_LOW;
+        COST_WRITE_LOW: cost_state_q <= COST_WRITE_HIGH;
+        default: begin
+          cost_state_q <= COST_IDLE;
+          cost_sel_q   <= '0;
+          if (cost_accept) begin
+            cost_state_q <= cost_seen ? COST_READ_LOW : COST_WRITE_LOW;
+            cost_sel_q[cost_wr.ctx][cost_wr.lane] <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_comb begin
+    cost_rdata = '0;
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      for (int bank = 0; bank < LANES; bank++) begin
+        if (cost_sel_q[ctx][bank]) cost_rdata = cost_rdata | llr_rdata[ctx][bank];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cost_accept) begin
+      cost_add_q  <= cost_seen;
+      cost_ctx_q  <= cost_wr.ctx;
+      cost_bank_q <= cost_wr.lane;
+      cost_word_q <= cost_word;
+      cost_q      <= cost_wr.cost;
+    end else begin
+      if (cost_state_q == COST_READ_HIGH) cost_q[0] <= add_costs(cost_rdata, cost_q[0]);
+      if (cost_state_q == COST_WRITE_LOW && cost_add_q)
+        cost_q[1] <= add_costs(cost_rdata, cost_q[1]);
+    end
+  end
+
+  // intrinsic contexts
   // A context write takes the port from a read, because only a dropped pass can still
   // read a context that is being loaded.
   for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_ctx
@@ -114,31 +253,54 @@ module kl_layer_mem
     assign be_hit = be_llr_en && be_llr_ctx == CTX_BITS'(ctx);
 
     for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
-      kl_word_t addr;
+      logic cost_hit;
+      logic cost_write;
+      logic [WORD_BITS:0] addr;
+      kl_ctx_word_t wdata;
+
+      assign cost_hit = cost_state_q != COST_IDLE && cost_ctx_q == CTX_BITS'(ctx) &&
+          cost_bank_q == BEAT_BITS'(bank);
+      assign cost_write = cost_hit &&
+          (cost_state_q == COST_WRITE_LOW || cost_state_q == COST_WRITE_HIGH);
 
       always_comb begin
-        addr = be_llr_addr[bank];
-        if (fe_hit) addr = fe_llr_addr[bank];
-        if (write) addr = ctx_wr_addr[bank];
+        addr = {be_llr_addr[bank], be_llr_high};
+        if (fe_hit) addr = {fe_llr_addr[bank], fe_llr_high};
+        if (cost_hit) begin
+          addr = {cost_word_q, cost_state_q == COST_READ_HIGH || cost_state_q == COST_WRITE_HIGH};
+        end
+        if (write) addr = {ctx_wr_addr[bank], 1'b0};
+      end
+
+      always_comb begin
+        wdata = cost_state_q == COST_WRITE_HIGH ? cost_q[1] : cost_q[0];
+        if (write) wdata = CTX_WORD_BITS'(ctx_wr.llr[bank]);
       end
 
       kl_ram_sp #(
           .Cfg  (Cfg),
-          .Words(VN_WORDS),
-          .Width(LLR_WORD_BITS)
+          .Words(CTX_RAM_WORDS),
+          .Width(CTX_WORD_BITS)
       ) u_ram (
           .clk  (clk),
-          .en   (write || fe_hit || be_hit),
-          .we   (write),
+          .en   (write || cost_hit || fe_hit || be_hit),
+          .we   (write || cost_write),
           .addr (addr),
-          .wdata(ctx_wr.llr[bank]),
+          .wdata(wdata),
           .rdata(llr_rdata[ctx][bank])
       );
     end
   end
 
-  assign fe_llr_data = {1'b0, fe_llr_ctx_q} < (CTX_BITS + 1)'(CONTEXTS) ? llr_rdata[fe_llr_ctx_q] : '0;
-  assign be_llr_data = {1'b0, be_llr_ctx_q} < (CTX_BITS + 1)'(CONTEXTS) ? llr_rdata[be_llr_ctx_q] : '0;
+  for (genvar bank = 0; bank < LANES; bank++) begin : g_read
+    kl_ctx_word_t fe_word;
+    kl_ctx_word_t be_word;
+
+    assign fe_word = {1'b0, fe_llr_ctx_q} < (CTX_BITS + 1)'(CONTEXTS) ? llr_rdata[fe_llr_ctx_q][bank] : '0;
+    assign be_word = {1'b0, be_llr_ctx_q} < (CTX_BITS + 1)'(CONTEXTS) ? llr_rdata[be_llr_ctx_q][bank] : '0;
+    assign fe_llr_data[bank] = fe_zero_q[bank] ? '0 : fe_word;
+    assign be_llr_data[bank] = be_zero_q[bank] ? '0 : be_word;
+  end
 
   // messages, halves A, B and C
   // A front or back read takes one or two halves, never the same one twice, and all of them
@@ -220,13 +382,45 @@ module kl_layer_mem
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
   assert property (@(posedge clk) disable iff (!rst_n)
       !(fe_llr_en && be_llr_en && fe_llr_ctx == be_llr_ctx))
-  else $error("kl_layer_mem: two reads of LLR context %0d in one cycle", fe_llr_ctx);
+  else $error("kl_layer_mem: two reads of intrinsic context %0d in one cycle", fe_llr_ctx);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       (!fe_llr_en || {1'b0, fe_llr_ctx} < (CTX_BITS + 1)'(CONTEXTS)) &&
       (!be_llr_en || {1'b0, be_llr_ctx} < (CTX_BITS + 1)'(CONTEXTS)) &&
-      (!ctx_wr_valid || {1'b0, ctx_wr.ctx} < (CTX_BITS + 1)'(CONTEXTS)))
-  else $error("kl_layer_mem: LLR context number past the last context");
+      (!ctx_wr_valid || {1'b0, ctx_wr.ctx} < (CTX_BITS + 1)'(CONTEXTS)) &&
+      (!cost_wr_valid || {1'b0, cost_wr.ctx} < (CTX_BITS + 1)'(CONTEXTS)) &&
+      (!ctx_start.valid || {1'b0, ctx_start.ctx} < (CTX_BITS + 1)'(CONTEXTS)))
+  else $error("kl_layer_mem: intrinsic context number past the last context");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!fe_llr_en || fe_llr_costs == costs_q[fe_llr_ctx]) &&
+      (!be_llr_en || be_llr_costs == costs_q[be_llr_ctx]))
+  else $error("kl_layer_mem: read of a context in the other kind than its load tagged it");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!fe_llr_en || !fe_llr_high || fe_llr_costs) && (!be_llr_en || !be_llr_high || be_llr_costs))
+  else $error("kl_layer_mem: second word read for a bit-LLR slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cost_wr_valid && !cost_wr_ready |=> cost_wr_valid && $stable(
+      cost_wr
+  ))
+  else $error("kl_layer_mem: cost write changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ctx_wr_valid && cost_state_q != COST_IDLE && ctx_wr.ctx == cost_ctx_q) &&
+      !(ctx_wr_valid && cost_wr_valid && ctx_wr.ctx == cost_wr.ctx))
+  else $error("kl_layer_mem: bit-LLR and cost writes to context %0d at once", ctx_wr.ctx);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_start.valid |-> !(cost_wr_valid && cost_wr.ctx == ctx_start.ctx) &&
+      !(cost_state_q != COST_IDLE && cost_ctx_q == ctx_start.ctx))
+  else $error("kl_layer_mem: load of context %0d started under a cost write", ctx_start.ctx);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cost_wr_valid |-> costs_q[cost_wr.ctx] && {1'b0, cost_wr.col} < (COL_BITS + 1)'(MAX_NB))
+  else
+    $error("kl_layer_mem: cost write to context %0d, which is not tagged for costs", cost_wr.ctx);
 
   for (genvar half = 0; half < HALVES; half++) begin : g_half_check
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(

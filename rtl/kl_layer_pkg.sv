@@ -20,6 +20,15 @@ package kl_layer_pkg;
   localparam int unsigned MSG_BITS = $bits(kl_msg_t);
   localparam int unsigned LLR_WORD_BITS = $bits(kl_vn_llr_t);
 
+  // Intrinsic contexts, two words of 32 costs a VN. A bit-LLR VN uses the low bits of its
+  // first word.
+  localparam int unsigned CTX_WORD_BITS = COST_VN_BITS / 2;
+  localparam int unsigned CTX_RAM_WORDS = 2 * VN_WORDS;
+  localparam int unsigned SLICE_COSTS = 4;
+  localparam int unsigned SLICE_BITS = SLICE_COSTS * COST_BITS;
+  localparam int unsigned HOLD_BITS = CTX_WORD_BITS - SLICE_BITS;
+  localparam int unsigned HIGH_READ_GAP = CTX_WORD_BITS / SLICE_BITS;
+
   // at most 320 information symbols, at rate 5/6
   localparam int unsigned OUT_WORDS = (5 * MAX_N / 6 + LANES - 1) / LANES;
   localparam int unsigned OUT_ADDR_BITS = $clog2(OUT_WORDS);
@@ -38,6 +47,7 @@ package kl_layer_pkg;
   localparam int unsigned DEC_WRITE_AT = LEAD + OUT_DEC_WRITE_AT;
 
   localparam int unsigned CD_BITS = 11;
+  typedef logic [CTX_WORD_BITS-1:0] kl_ctx_word_t;
   typedef logic [CD_BITS-1:0] kl_cd_t;
 
   typedef logic [WORD_BITS-1:0] kl_word_t;
@@ -63,6 +73,7 @@ package kl_layer_pkg;
   typedef struct packed {
     kl_job_t                           job;
     logic [CTX_BITS-1:0]               ctx;
+    logic                              costs;
     logic [ITER_BITS-1:0]              iter_limit;
     kl_cost_t                          offset;
     kl_cnp_kind_t                      kind;
@@ -159,19 +170,30 @@ package kl_layer_pkg;
     return table_out;
   endfunction
 
-  // The front end reads a message half and an LLR context at a fixed phase of every edge
-  // slot, and the writeback's accesses follow the CNP output. EMS outputs start on 16-cycle
-  // boundaries, T-EMS outputs tems_out_delay later, so this returns 0 when either kind
-  // would put a writeback access on the front end's phase of the same single-port RAM.
+  // The front end reads a message half and an intrinsic context at fixed phases of every
+  // edge slot, and the writeback's accesses follow the CNP output. EMS outputs start on
+  // 16-cycle boundaries, T-EMS outputs tems_out_delay later, so this returns 0 when either
+  // kind would put a writeback access on a front end read of the same single-port RAM. A
+  // cost slot reads the second word of a context HIGH_READ_GAP cycles after the first, on
+  // both paths.
   function automatic logic kl_ram_phases_apart();
-    int unsigned out_phase[2];
+    int unsigned out_phase [2];
+    int unsigned back_read;
     out_phase[0] = 0;
     out_phase[1] = KL_CFG.tems_out_delay % MSG_LEN;
+    if (HIGH_READ_GAP >= MSG_LEN) return 1'b0;
     for (int unsigned kind = 0; kind < 2; kind++) begin
       if ((LEAD + out_phase[kind] + OUT_MSG_WRITE_AT) % MSG_LEN == MSG_READ_AT % MSG_LEN ||
-          (LEAD + out_phase[kind] + OUT_MSG_READ_AT) % MSG_LEN == MSG_READ_AT % MSG_LEN ||
-          (LEAD + out_phase[kind] + OUT_LLR_READ_AT) % MSG_LEN == LLR_READ_AT % MSG_LEN) begin
+          (LEAD + out_phase[kind] + OUT_MSG_READ_AT) % MSG_LEN == MSG_READ_AT % MSG_LEN) begin
         return 1'b0;
+      end
+      for (int unsigned back_word = 0; back_word < 2; back_word++) begin
+        back_read = LEAD + out_phase[kind] + OUT_LLR_READ_AT + back_word * HIGH_READ_GAP;
+        for (int unsigned front_word = 0; front_word < 2; front_word++) begin
+          if (back_read % MSG_LEN == (LLR_READ_AT + front_word * HIGH_READ_GAP) % MSG_LEN) begin
+            return 1'b0;
+          end
+        end
       end
     end
     return 1'b1;
