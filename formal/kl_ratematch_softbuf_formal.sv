@@ -26,6 +26,7 @@ module kl_ratematch_softbuf_formal
   logic stage_busy;
   logic stage_rd_en;
   logic [StageWordBits-1:0] stage_rd_word;
+  kl_ctx_start_t ctx_start;
   kl_ctx_wr_t ctx_wr;
   logic ctx_wr_valid;
   kl_load_rsp_t load_rsp;
@@ -47,6 +48,7 @@ module kl_ratematch_softbuf_formal
       .stage_rd_en   (stage_rd_en),
       .stage_rd_word (stage_rd_word),
       .stage_rd_llr  (stage_rd_llr),
+      .ctx_start     (ctx_start),
       .ctx_wr        (ctx_wr),
       .ctx_wr_valid  (ctx_wr_valid),
       .load_rsp      (load_rsp),

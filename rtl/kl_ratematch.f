@@ -8,5 +8,6 @@ rtl/kl_pack_bytes.sv
 rtl/kl_ratematch_rx.sv
 rtl/kl_ratematch_staging.sv
 rtl/kl_ratematch_softbuf.sv
+rtl/kl_ratematch_cost.sv
 rtl/kl_ratematch_tx.sv
 rtl/kl_ratematch.sv

@@ -1,7 +1,9 @@
 // Rate matching and HARQ. The receive path fetches a job's LLRs into the
 // staging buffer, copies or adds them into the job's HARQ slot and writes the
-// slot to the decoder's LLR context, while the next job's fetch goes on. The
-// transmit path is independent and turns a codeword into E packed bits.
+// slot to the decoder's LLR context, while the next job's fetch goes on. A
+// symbol-cost job has a fetch of its own that writes the context directly, and
+// the two fetches take turns on the DMA read client. The transmit path is
+// independent and turns a codeword into E packed bits.
 module kl_ratematch
   import kl_pkg::*;
 #(
@@ -33,6 +35,11 @@ module kl_ratematch
     output logic                            llr_rd_data_ready,
     output kl_ctx_wr_t                      ctx_wr,
     output logic                            ctx_wr_valid,
+    output kl_ctx_start_t                   ctx_start,
+    output kl_cost_wr_t                     cost_wr,
+    output logic                            cost_wr_valid,
+    input  logic                            cost_wr_ready,
+    input  logic                            cost_wr_idle,
     input  hdr_t                            cw_hdr,
     input  logic                            cw_hdr_valid,
     output logic                            cw_hdr_ready,
@@ -74,6 +81,57 @@ module kl_ratematch
   logic rx_busy;
   logic commit_busy;
   logic tx_busy;
+  logic cost_busy;
+
+  // bit and cost loads share the request port, the DMA read client and the response
+  logic rx_req_valid;
+  logic rx_req_ready;
+  logic cost_req_valid;
+  logic cost_req_ready;
+  kl_dma_req_t rx_rd_req;
+  logic rx_rd_req_valid;
+  logic rx_rd_data_ready;
+  kl_dma_req_t cost_rd_req;
+  logic cost_rd_req_valid;
+  logic cost_rd_data_ready;
+  load_rsp_t bit_rsp;
+  logic bit_rsp_valid;
+  logic bit_rsp_ready;
+  load_rsp_t cost_rsp;
+  logic cost_rsp_valid;
+  logic cost_rsp_ready;
+  logic cost_rsp_pick;
+  logic cost_rsp_held_q;
+  kl_ctx_start_t bit_start;
+  kl_ctx_start_t cost_start;
+  logic cost_start_taken;
+
+  assign load_req_ready = rx_req_ready && cost_req_ready;
+  assign rx_req_valid = load_req_valid && !load_req.costs && cost_req_ready;
+  assign cost_req_valid = load_req_valid && load_req.costs && rx_req_ready;
+
+  assign llr_rd_req = cost_rd_req_valid ? cost_rd_req : rx_rd_req;
+  assign llr_rd_req_valid = rx_rd_req_valid || cost_rd_req_valid;
+  assign llr_rd_data_ready = rx_rd_data_ready || cost_rd_data_ready;
+
+  // A cost response that is shown stays until taken, so the output never
+  // changes under a waiting response. Otherwise the bit load goes first.
+  assign cost_rsp_pick = cost_rsp_valid && (cost_rsp_held_q || !bit_rsp_valid);
+  assign load_rsp = cost_rsp_pick ? cost_rsp : bit_rsp;
+  assign load_rsp_valid = bit_rsp_valid || cost_rsp_valid;
+  assign bit_rsp_ready = load_rsp_ready && !cost_rsp_pick;
+  assign cost_rsp_ready = load_rsp_ready && cost_rsp_pick;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cost_rsp_held_q <= 1'b0;
+    end else begin
+      cost_rsp_held_q <= cost_rsp_pick && !load_rsp_ready;
+    end
+  end
+
+  assign ctx_start = bit_start.valid ? bit_start : cost_start;
+  assign cost_start_taken = !bit_start.valid;
 
   kl_ratematch_rx #(
       .Cfg       (Cfg),
@@ -83,15 +141,15 @@ module kl_ratematch
       .rst_n            (rst_n),
       .codes            (codes),
       .load_req         (load_req),
-      .load_req_valid   (load_req_valid),
-      .load_req_ready   (load_req_ready),
+      .load_req_valid   (rx_req_valid),
+      .load_req_ready   (rx_req_ready),
       .abort            (abort),
-      .llr_rd_req       (llr_rd_req),
-      .llr_rd_req_valid (llr_rd_req_valid),
+      .llr_rd_req       (rx_rd_req),
+      .llr_rd_req_valid (rx_rd_req_valid),
       .llr_rd_req_ready (llr_rd_req_ready),
       .llr_rd_data      (llr_rd_data),
       .llr_rd_data_valid(llr_rd_data_valid),
-      .llr_rd_data_ready(llr_rd_data_ready),
+      .llr_rd_data_ready(rx_rd_data_ready),
       .add_valid        (add_valid),
       .add_word         (add_word),
       .add_mask         (add_mask),
@@ -141,12 +199,43 @@ module kl_ratematch
       .stage_rd_en   (stage_rd_en),
       .stage_rd_word (stage_rd_word),
       .stage_rd_llr  (stage_rd_llr),
+      .ctx_start     (bit_start),
       .ctx_wr        (ctx_wr),
       .ctx_wr_valid  (ctx_wr_valid),
-      .load_rsp      (load_rsp),
-      .load_rsp_valid(load_rsp_valid),
-      .load_rsp_ready(load_rsp_ready),
+      .load_rsp      (bit_rsp),
+      .load_rsp_valid(bit_rsp_valid),
+      .load_rsp_ready(bit_rsp_ready),
       .busy          (commit_busy)
+  );
+
+  kl_ratematch_cost #(
+      .Cfg       (Cfg),
+      .load_req_t(load_req_t),
+      .load_rsp_t(load_rsp_t)
+  ) u_cost (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .codes          (codes),
+      .job            (load_req),
+      .job_valid      (cost_req_valid),
+      .job_ready      (cost_req_ready),
+      .abort          (abort),
+      .rd_req         (cost_rd_req),
+      .rd_req_valid   (cost_rd_req_valid),
+      .rd_req_ready   (llr_rd_req_ready),
+      .rd_data        (llr_rd_data),
+      .rd_data_valid  (llr_rd_data_valid),
+      .rd_data_ready  (cost_rd_data_ready),
+      .ctx_start      (cost_start),
+      .ctx_start_taken(cost_start_taken),
+      .cost_wr        (cost_wr),
+      .cost_wr_valid  (cost_wr_valid),
+      .cost_wr_ready  (cost_wr_ready),
+      .cost_wr_idle   (cost_wr_idle),
+      .load_rsp       (cost_rsp),
+      .load_rsp_valid (cost_rsp_valid),
+      .load_rsp_ready (cost_rsp_ready),
+      .busy           (cost_busy)
   );
 
   kl_ratematch_tx #(
@@ -178,6 +267,16 @@ module kl_ratematch
       .busy             (tx_busy)
   );
 
-  assign busy = rx_busy || commit_busy || tx_busy;
+  assign busy = rx_busy || commit_busy || tx_busy || cost_busy;
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
+  assert property (@(posedge clk) disable iff (!rst_n) !(rx_rd_req_valid && cost_rd_req_valid))
+  else $error("kl_ratematch: bit and cost loads both request the DMA");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(rx_rd_data_ready && cost_rd_data_ready))
+  else $error("kl_ratematch: bit and cost loads both take the read stream");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
 
 endmodule

@@ -29,6 +29,7 @@ module kl_ratematch_softbuf
     output logic                               stage_rd_en,
     output logic           [StageWordBits-1:0] stage_rd_word,
     input  kl_llr_t        [        LANES-1:0] stage_rd_llr,
+    output kl_ctx_start_t                      ctx_start,
     output kl_ctx_wr_t                         ctx_wr,
     output logic                               ctx_wr_valid,
     output load_rsp_t                          load_rsp,
@@ -125,6 +126,7 @@ module kl_ratematch_softbuf
   logic [Width-1:0] low_word_q;
   logic ctx_valid_q;
   kl_ctx_wr_t ctx_q;
+  logic start_valid_q;
 
   logic [Width-1:0] ram_rdata;
   logic ram_en;
@@ -361,6 +363,7 @@ module kl_ratematch_softbuf
       turn_q <= '0;
       keep_q <= '0;
       ctx_valid_q <= 1'b0;
+      start_valid_q <= 1'b0;
     end else begin
       if (abort_hit) begin
         aborted_q <= 1'b1;
@@ -387,6 +390,7 @@ module kl_ratematch_softbuf
       turn_q <= read_turn_q;
       keep_q <= read_keep_q;
       ctx_valid_q <= turn_valid_q;
+      start_valid_q <= combine_done;
 
       case (state_q)
         CLEAR: begin
@@ -505,6 +509,14 @@ module kl_ratematch_softbuf
   assign stage_busy = state_q == SETUP || state_q == COMBINE;
   assign ctx_wr = ctx_q;
   assign ctx_wr_valid = ctx_valid_q;
+
+  // context start, four cycles ahead of the first write
+  always_comb begin
+    ctx_start = '0;
+    ctx_start.valid = start_valid_q;
+    ctx_start.ctx = job_q.ctx;
+    ctx_start.costs = 1'b0;
+  end
 
   always_comb begin
     load_rsp = '0;

@@ -61,16 +61,17 @@ class Fields:
         return values
 
 
-LOAD_REQ = Fields(("job", 3), ("code", 4), ("rv", 2), ("slot", 5), ("combine", 1), ("ctx", 2), ("in_addr", 64),
-                  ("e_bits", 14))
+LOAD_REQ = Fields(("job", 3), ("code", 4), ("rv", 2), ("slot", 5), ("combine", 1), ("costs", 1), ("ctx", 2),
+                  ("in_addr", 64), ("e_bits", 14))
 LOAD_RSP = Fields(("job", 3), ("ctx", 2), ("status", 4), ("combined", 1), ("added", 1))
-DMA_REQ = Fields(("addr", 64), ("len", 16), ("job", 3))
+DMA_REQ = Fields(("addr", 64), ("len", 17), ("job", 3))
 RDATA = Fields(("data", 128), ("count", 5), ("last", 1), ("err", 1), ("job", 3))
 WDATA = Fields(("data", 128), ("last", 1))
 WRSP = Fields(("job", 3), ("err", 1))
 CW_HDR = Fields(("job", 3), ("code", 4), ("rv", 2), ("out_addr", 64), ("e_bits", 14), ("err", 1))
 ENC_RSP = Fields(("job", 3), ("status", 4))
 CTX_WR = Fields(("ctx", 2), ("col", 5), ("word", 2), ("llr", 768))
+CTX_START = Fields(("valid", 1), ("ctx", 2), ("costs", 1))
 
 
 def pack_code(code):
@@ -119,6 +120,7 @@ class Bench:
         self.failures = []
         self.cycle = 0
         self.load_cycles = []
+        self.starts = []
         # Inputs are written at once and not at the end of the time step, because on
         # Verilator the first evaluation would otherwise see their random start values.
         dut.rst_n.value = Immediate(1)
@@ -126,7 +128,8 @@ class Bench:
         dut.codes.value = Immediate(pack_table([pack_code(code) for code in table]))
         for name in ("load_req_valid", "load_rsp_ready", "llr_rd_req_ready", "llr_rd_data_valid", "cw_hdr_valid",
                      "cw_data_valid", "enc_wr_req_ready", "enc_wr_data_ready", "enc_wr_rsp_valid", "enc_rsp_ready",
-                     "slot_inv", "abort", "load_req", "llr_rd_data", "cw_hdr", "cw_data", "enc_wr_rsp"):
+                     "slot_inv", "abort", "load_req", "llr_rd_data", "cw_hdr", "cw_data", "enc_wr_rsp",
+                     "cost_wr_ready", "cost_wr_idle"):
             getattr(dut, name).value = Immediate(0)
 
     async def start(self):
@@ -207,8 +210,20 @@ class Bench:
     async def watch_context(self):
         while True:
             await FallingEdge(self.dut.clk)
+            start = CTX_START.unpack(int(self.dut.ctx_start.value))
+            if start["valid"]:
+                self.starts.append((start["ctx"], start["costs"], self.cycle))
             if int(self.dut.ctx_wr_valid.value):
-                self.ctx_writes.append(unpack_ctx(int(self.dut.ctx_wr.value)))
+                write = unpack_ctx(int(self.dut.ctx_wr.value))
+                self.check(any(ctx == write[0] and not costs for ctx, costs, _ in self.starts),
+                           f"cycle {self.cycle}: LLR write to context {write[0]} before its context start")
+                self.ctx_writes.append(write)
+
+    def take_starts(self, ctx):
+        """The context starts of ctx since the last response of a load into it."""
+        mine = [start for start in self.starts if start[0] == ctx]
+        self.starts = [start for start in self.starts if start[0] != ctx]
+        return mine
 
     async def take_responses(self):
         dut = self.dut
@@ -217,7 +232,9 @@ class Bench:
             ready = int(self.rng.random() >= self.stall)
             dut.load_rsp_ready.value = ready
             if ready and int(dut.load_rsp_valid.value):
-                self.responses.append((LOAD_RSP.unpack(int(dut.load_rsp.value)), self.ctx_writes, self.cycle))
+                rsp = LOAD_RSP.unpack(int(dut.load_rsp.value))
+                rsp["starts"] = self.take_starts(rsp["ctx"])
+                self.responses.append((rsp, self.ctx_writes, self.cycle))
                 self.ctx_writes = []
 
     async def send_load(self, **fields):
@@ -246,6 +263,9 @@ class Bench:
         self.check(rsp["status"] == status, f"{where}: status {rsp['status']}, expected {status}")
         self.check(rsp["combined"] == combined, f"{where}: combined {rsp['combined']}, expected {combined}")
         self.check(rsp["added"] == added, f"{where}: added {rsp['added']}, expected {added}")
+        if writes:
+            kinds = [costs for _, costs, _ in rsp["starts"]]
+            self.check(kinds == [0], f"{where}: context starts of kind {kinds}, expected one bit-LLR start")
         if status != ST_OK:
             return
         soft = ratematch.to_soft(code, self.harq.values[job["slot"], : code.buf_len]).reshape(-1, LANES, 6)
