@@ -12,7 +12,7 @@ read_slang -D FORMAL --top kl_jobq_formal kl_pkg.sv kl_jobq_fetch.sv kl_jobq_cpl
 prep -top kl_jobq_formal
 cutpoint w:u_dut.alloc_valid w:u_dut.alloc_job w:u_dut.alloc_ring w:u_dut.arrive_valid w:u_dut.arrive_job w:u_dut.arrive_good w:u_dut.arrive_drop w:u_dut.arrive_status w:u_dut.arrive_ring w:u_dut.arrive_index w:u_dut.arrive_desc
 opt_clean
-select -assert-count 10 c:u_dut.u_props.jq_*
+select -assert-count 12 c:u_dut.u_props.jq_*
 
 [files]
 rtl/kl_pkg.sv

@@ -77,6 +77,7 @@ module kl_jobq_props
   logic [JOBS-1:0] alive_q;
   logic [JOBS-1:0] owes_record_q;
   logic [JOBS-1:0] decode_q;
+  logic [JOBS-1:0] costs_q;
   logic [JOBS-1:0][SLOT_BITS-1:0] slot_q;
   logic [JOBS-1:0] released_q;
   logic [JOBS-1:0][JOBS-1:0] older_q;
@@ -115,11 +116,13 @@ module kl_jobq_props
   logic record_data_ok;
   logic alloc_ok;
   logic offset_ok;
+  logic load_costs_ok;
+  logic record_costs_ok;
   kl_cpl_t record;
 
   assign record = kl_cpl_t'(cpl_wr_data.data);
 
-  // exactly one record per descriptor, and one loading job per slot
+  // exactly one record per descriptor, and one loading job per slot, symbol-cost jobs holding none
   logic arrive_owed;
   logic [JOBS-1:0] record_kept;
   logic slot_shared;
@@ -131,7 +134,8 @@ module kl_jobq_props
     for (int job = 0; job < JOBS; job++) begin
       record_kept[job] = !owes_record_q[job] || (state_q[job] != Free && state_q[job] != Fetch);
       for (int other = job + 1; other < JOBS; other++) begin
-        if (state_q[job] == Load && state_q[other] == Load && job_slot_q[job] == job_slot_q[other]) begin
+        if (state_q[job] == Load && state_q[other] == Load && !costs_q[job] && !costs_q[other]
+            && job_slot_q[job] == job_slot_q[other]) begin
           slot_shared = 1'b1;
         end
       end
@@ -142,7 +146,7 @@ module kl_jobq_props
     load_slot_free = 1'b1;
     load_in_order = 1'b1;
     for (int job = 0; job < JOBS; job++) begin
-      if (in_load_q[job] && slot_q[job] == load_req.slot) begin
+      if (in_load_q[job] && !costs_q[job] && slot_q[job] == load_req.slot) begin
         load_slot_free = 1'b0;
       end
       if (older_q[load_req.job][job] && decode_q[job] && !released_q[job] && slot_q[job] == load_req.slot) begin
@@ -161,17 +165,19 @@ module kl_jobq_props
     always_comb begin
       shared = 1'b0;
       for (int other = 0; other < JOBS; other++) begin
-        if (other != job && in_load_q[other] && slot_q[other] == slot_q[job]) shared = 1'b1;
+        if (other != job && in_load_q[other] && !costs_q[other] && slot_q[other] == slot_q[job]) shared = 1'b1;
       end
     end
     assign hold_ok[job] = (!in_dec_q[job] || state_q[job] == Decode) && (!in_enc_q[job] || state_q[job] == Encode)
-        && (state_q[job] != Load || slot_held_q[job_slot_q[job]])
-        && (!in_load_q[job] || (state_q[job] == Load && job_slot_q[job] == slot_q[job] && !shared))
+        && (state_q[job] != Load || costs_q[job] || slot_held_q[job_slot_q[job]])
+        && (!in_load_q[job] || (state_q[job] == Load && (costs_q[job] || (job_slot_q[job] == slot_q[job] && !shared))))
         && (state_q[job] != Load || in_load_q[job] || (load_req_valid && load_req.job == JOB_BITS'(job)));
   end
 
-  assign pending_ok = state_q[load_req.job] == Load && !in_load_q[load_req.job]
-      && load_req.slot == job_slot_q[load_req.job] && load_req.slot == slot_q[load_req.job] && load_slot_free;
+  assign pending_ok = state_q[load_req.job] == Load && !in_load_q[load_req.job] && (costs_q[load_req.job]
+      || (load_req.slot == job_slot_q[load_req.job] && load_req.slot == slot_q[load_req.job] && load_slot_free));
+  assign load_costs_ok = load_req.costs == costs_q[load_req.job];
+  assign record_costs_ok = !costs_q[cpl_data_job_q] || !record.combined;
 
   assign record_ok = owes_record_q[cpl_wr_req.job];
   assign record_data_ok = record.tag == tag_q[cpl_data_job_q] && record.ring == ring_at_arrival_q[cpl_data_job_q]
@@ -184,6 +190,7 @@ module kl_jobq_props
       alive_q <= '0;
       owes_record_q <= '0;
       decode_q <= '0;
+      costs_q <= '0;
       slot_q <= '0;
       released_q <= '0;
       older_q <= '0;
@@ -206,6 +213,7 @@ module kl_jobq_props
       if (arrive_valid && !arrive_drop) begin
         owes_record_q[arrive_job] <= 1'b1;
         decode_q[arrive_job] <= arrive_good && arrive_desc.op == 2'(KL_OP_DECODE);
+        costs_q[arrive_job] <= arrive_good && arrive_desc.op == 2'(KL_OP_COSTS);
         slot_q[arrive_job] <= arrive_desc.slot;
         released_q[arrive_job] <= !(arrive_good && arrive_desc.op == 2'(KL_OP_DECODE));
         tag_q[arrive_job] <= arrive_desc.tag;
@@ -272,7 +280,8 @@ module kl_jobq_props
   env_arrive: assume property (@(posedge clk) disable iff (!rst_n)
       !arrive_valid || (state_q[arrive_job] == Fetch && arrive_ring == ring_q[arrive_job]
       && !(arrive_good && arrive_drop)
-      && (arrive_good ? arrive_status == KL_ST_OK && arrive_desc.op <= 2'd1 && arrive_desc.iter_limit <= 5'd30
+      && (arrive_good ? arrive_status == KL_ST_OK && arrive_desc.op <= 2'd2 && arrive_desc.iter_limit <= 5'd30
+          && !(arrive_desc.op == 2'(KL_OP_COSTS) && arrive_desc.combine)
           : arrive_drop || arrive_status != KL_ST_OK)));
   env_fetch_once: assume property (@(posedge clk) disable iff (!rst_n) !(alloc_valid && arrive_valid
       && alloc_job == arrive_job));
@@ -286,9 +295,11 @@ module kl_jobq_props
   env_cpl: assume property (@(posedge clk) disable iff (!rst_n)
       !cpl_wr_rsp_valid || cpl_answered_q != cpl_data_done_q);
 
-  jq_slot_owner: assert property (@(posedge clk) disable iff (!rst_n) !load_fire || load_slot_free);
+  jq_slot_owner: assert property (@(posedge clk) disable iff (!rst_n) !load_fire || costs_q[load_req.job] || load_slot_free);
   jq_slot_hold: assert property (@(posedge clk) disable iff (!rst_n) &hold_ok && (!load_req_valid || pending_ok));
-  jq_slot_order: assert property (@(posedge clk) disable iff (!rst_n) !load_fire || load_in_order);
+  jq_slot_order: assert property (@(posedge clk) disable iff (!rst_n) !load_fire || costs_q[load_req.job] || load_in_order);
+  jq_load_costs: assert property (@(posedge clk) disable iff (!rst_n) !load_req_valid || load_costs_ok);
+  jq_record_costs: assert property (@(posedge clk) disable iff (!rst_n) !cpl_data_fire || record_costs_ok);
   jq_record_once: assert property (@(posedge clk) disable iff (!rst_n) !cpl_req_fire || record_ok);
   jq_record_fields: assert property (@(posedge clk) disable iff (!rst_n) !cpl_data_fire || record_data_ok);
   jq_reuse: assert property (@(posedge clk) disable iff (!rst_n) !alloc_valid || alloc_ok);
@@ -320,7 +331,7 @@ module kl_jobq_props
   env_cpl: assume property (@(posedge clk) disable iff (!rst_n) cpl_wr_rsp_valid |-> cpl_answered_q != cpl_data_done_q)
   else $error("kl_jobq_props: completion write answered before its data");
 
-  jq_slot_owner: assert property (@(posedge clk) disable iff (!rst_n) load_fire |-> load_slot_free)
+  jq_slot_owner: assert property (@(posedge clk) disable iff (!rst_n) load_fire && !costs_q[load_req.job] |-> load_slot_free)
   else $error("kl_jobq_props: HARQ slot %0d given to job %0d while another job loads it", load_req.slot, load_req.job);
 
   jq_slot_hold: assert property (@(posedge clk) disable iff (!rst_n) load_req_valid |-> pending_ok)
@@ -332,8 +343,14 @@ module kl_jobq_props
     else $error("kl_jobq_props: loading job %0d does not hold its slot alone", job);
   end
 
-  jq_slot_order: assert property (@(posedge clk) disable iff (!rst_n) load_fire |-> load_in_order)
+  jq_slot_order: assert property (@(posedge clk) disable iff (!rst_n) load_fire && !costs_q[load_req.job] |-> load_in_order)
   else $error("kl_jobq_props: job %0d loads slot %0d ahead of an older job on it", load_req.job, load_req.slot);
+
+  jq_load_costs: assert property (@(posedge clk) disable iff (!rst_n) load_req_valid |-> load_costs_ok)
+  else $error("kl_jobq_props: load request for job %0d has the wrong input kind", load_req.job);
+
+  jq_record_costs: assert property (@(posedge clk) disable iff (!rst_n) cpl_data_fire |-> record_costs_ok)
+  else $error("kl_jobq_props: symbol-cost job %0d recorded as combined", cpl_data_job_q);
 
   jq_record_once: assert property (@(posedge clk) disable iff (!rst_n) cpl_req_fire |-> record_ok)
   else $error("kl_jobq_props: second completion record for job %0d", cpl_wr_req.job);

@@ -13,7 +13,7 @@ prep -top kl_jobq_formal
 cutpoint w:u_dut.alloc_valid w:u_dut.alloc_job w:u_dut.alloc_ring w:u_dut.arrive_valid w:u_dut.arrive_job w:u_dut.arrive_good w:u_dut.arrive_drop w:u_dut.arrive_status w:u_dut.arrive_ring w:u_dut.arrive_index w:u_dut.arrive_desc
 chformal -assert -remove c:*jq_record_* c:*jq_reuse
 opt_clean
-select -assert-count 5 c:u_dut.u_props.jq_*
+select -assert-count 6 c:u_dut.u_props.jq_*
 
 [files]
 rtl/kl_pkg.sv

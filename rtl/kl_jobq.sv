@@ -2,7 +2,7 @@
 // table, the arbiter picks one ring step a cycle in strict ring priority and ring order, and the
 // table applies it along with the unit responses. A decode job holds an LLR context and its HARQ
 // slot through the load, and jobs on one slot are serialized in the order their descriptors
-// were read.
+// were read. A symbol-cost job takes a context but never a slot, so it ignores SLOT throughout.
 module kl_jobq
   import kl_pkg::*;
 #(
@@ -39,7 +39,7 @@ module kl_jobq
     input  logic     [ITER_BITS-1:0]                def_iter,
     input  kl_cost_t                                cnp_offset,
     input  logic     [    CODES-1:0]                code_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the offset fields of the code are needed here
+    /* verilator lint_off UNUSEDSIGNAL */  // only the offset and RV alignment fields are needed here
     input  kl_code_table_t                          codes,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic     [    CODES-1:0]                code_in_use,
@@ -121,6 +121,7 @@ module kl_jobq
   logic [JOBS-1:0][IndexBits-1:0] index_q;
   logic [JOBS-1:0][TAG_BITS-1:0] tag_q;
   logic [JOBS-1:0] encode_q;
+  logic [JOBS-1:0] costs_q;
   logic [JOBS-1:0][CODE_BITS-1:0] code_q;
   logic [JOBS-1:0][1:0] rv_q;
   logic [JOBS-1:0][SLOT_BITS-1:0] slot_q;
@@ -155,6 +156,7 @@ module kl_jobq
   logic [RING_BITS-1:0] arrive_ring;
   logic [IndexBits-1:0] arrive_index;
   kl_desc_t arrive_desc;
+  logic [CODES-1:0][3:0] code_aligned;
   logic [JOBS-1:0] job_free;
   logic [RINGS-1:0] ring_has_room;
   logic [RINGS-1:0] ring_blocked;
@@ -182,6 +184,7 @@ module kl_jobq
 
   // slot invalidates
   logic inv_from_load;
+  logic inv_from_slot_load;
   logic inv_from_reg;
   logic [SLOT_BITS-1:0] inv_reg_slot;
 
@@ -214,6 +217,12 @@ module kl_jobq
   };
 
   // fetch
+  always_comb begin
+    for (int unsigned code = 0; code < CODES; code++) begin
+      code_aligned[code] = codes[code].k0_aligned;
+    end
+  end
+
   always_comb begin
     ring_pending = '0;
     for (int unsigned job = 0; job < JOBS; job++) begin
@@ -262,6 +271,7 @@ module kl_jobq
       .flush_valid  (flush_valid),
       .flush_mask   (flush_mask),
       .code_valid   (code_valid),
+      .code_aligned (code_aligned),
       .ring_tail    (ring_tail),
       .ring_disable (ring_disable),
       .desc_err     (desc_err),
@@ -330,6 +340,7 @@ module kl_jobq
 
   // HARQ slots, held from the load dispatch to its response
   assign inv_from_load = load_rsp_valid && !combine_q[load_job] && !load_rsp.combined;
+  assign inv_from_slot_load = inv_from_load && !costs_q[load_job];
 
   always_comb begin
     inv_reg_slot = '0;
@@ -340,7 +351,7 @@ module kl_jobq
         inv_from_reg = 1'b1;
       end
     end
-    inv_from_reg = inv_from_reg && !inv_from_load;
+    inv_from_reg = inv_from_reg && !inv_from_slot_load;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -349,10 +360,10 @@ module kl_jobq
       inv_pending_q <= '0;
       slot_inv <= '0;
     end else begin
-      if (load_rsp_valid) begin
+      if (load_rsp_valid && !costs_q[load_job]) begin
         slot_held_q[slot_q[load_job]] <= 1'b0;
       end
-      if (action_load) begin
+      if (action_load && !costs_q[action_job]) begin
         slot_held_q[action_slot] <= 1'b1;
       end
       if (inv_from_reg) begin
@@ -366,8 +377,8 @@ module kl_jobq
       if (action_invalidate) begin
         inv_pending_q[action_slot] <= 1'b1;
       end
-      slot_inv.valid <= inv_from_load || inv_from_reg;
-      slot_inv.slot  <= inv_from_load ? slot_q[load_job] : inv_reg_slot;
+      slot_inv.valid <= inv_from_slot_load || inv_from_reg;
+      slot_inv.slot  <= inv_from_slot_load ? slot_q[load_job] : inv_reg_slot;
     end
   end
 
@@ -405,6 +416,7 @@ module kl_jobq
       .job_abort         (abort_q),
       .job_abort_sent    (abort_sent_q),
       .job_encode        (encode_q),
+      .job_costs         (costs_q),
       .job_combine       (combine_q),
       .job_ring          (ring_q),
       .job_slot          (slot_q),
@@ -565,6 +577,7 @@ module kl_jobq
       index_q[arrive_job] <= arrive_index;
       tag_q[arrive_job] <= arrive_desc.tag;
       encode_q[arrive_job] <= arrive_desc.op == 2'(KL_OP_ENCODE);
+      costs_q[arrive_job] <= arrive_desc.op == 2'(KL_OP_COSTS);
       code_q[arrive_job] <= arrive_desc.code;
       rv_q[arrive_job] <= arrive_desc.rv;
       slot_q[arrive_job] <= arrive_desc.slot;
@@ -590,8 +603,8 @@ module kl_jobq
       status_q[action_job] <= KL_ST_ABORTED;
     end
     if (load_rsp_valid) begin
-      combined_q[load_job] <= load_rsp.combined;
-      added_q[load_job] <= load_rsp.added;
+      combined_q[load_job] <= load_rsp.combined && !costs_q[load_job];
+      added_q[load_job] <= load_rsp.added && !costs_q[load_job];
       if (!load_ok) begin
         status_q[load_job] <= load_rsp.status == KL_ST_OK ? KL_ST_ABORTED : load_rsp.status;
       end
@@ -745,9 +758,17 @@ module kl_jobq
   assert property (@(posedge clk) disable iff (!rst_n) ctx_free.valid |-> ctx_busy_q[ctx_free.ctx])
   else $error("kl_jobq: context %0d freed while not in use", ctx_free.ctx);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      action_load |-> !slot_held_q[slot_q[action_job]] && action_slot == slot_q[action_job])
+  assert property (@(posedge clk) disable iff (!rst_n) action_load && !costs_q[action_job] |->
+      !slot_held_q[slot_q[action_job]] && action_slot == slot_q[action_job])
   else $error("kl_jobq: HARQ slot dispatched twice");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      action_invalidate |-> !costs_q[action_job] && !combine_q[action_job])
+  else $error("kl_jobq: slot invalidated for a job that never owned it");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_valid && costs_q[take_job] |-> !take_record.combined && !hist_event.added)
+  else $error("kl_jobq: symbol-cost job %0d recorded as combined", take_job);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_inv.valid |-> !slot_held_q[slot_inv.slot])

@@ -3,7 +3,7 @@
 // step is registered and applied by the job table in the next cycle, and no step is picked in
 // that cycle, so the ring heads, slots and contexts are current again at the next pick. The
 // decoder gets the highest-priority job waiting for it, and aborts go to the units that hold
-// the job.
+// the job. A symbol-cost job needs a context only, so its slot never holds it back.
 module kl_jobq_arb
   import kl_pkg::*;
 #(
@@ -22,6 +22,7 @@ module kl_jobq_arb
     input logic     [      JOBS-1:0]                job_abort,
     input logic     [      JOBS-1:0]                job_abort_sent,
     input logic     [      JOBS-1:0]                job_encode,
+    input logic     [      JOBS-1:0]                job_costs,
     input logic     [      JOBS-1:0]                job_combine,
     input logic     [      JOBS-1:0][RING_BITS-1:0] job_ring,
     input logic     [      JOBS-1:0][SLOT_BITS-1:0] job_slot,
@@ -157,7 +158,7 @@ module kl_jobq_arb
       ring_invalidate[ring] = 1'b0;
       ring_blocked[ring] = 1'b0;
       if (queued) begin
-        if (job_abort[job] && (job_encode[job] || job_combine[job])) begin
+        if (job_abort[job] && (job_encode[job] || job_combine[job] || job_costs[job])) begin
           ring_abort[ring] = 1'b1;
         end else if (job_abort[job]) begin
           ring_blocked[ring] = !slot_free;
@@ -165,6 +166,8 @@ module kl_jobq_arb
           ring_invalidate[ring] = slot_free;
         end else if (job_encode[job]) begin
           ring_encode[ring] = !enc_req_valid;
+        end else if (job_costs[job]) begin
+          ring_load[ring] = ctx_avail && !load_req_valid;
         end else begin
           ring_blocked[ring] = !slot_free || job_inv_pending[job];
           ring_load[ring] = slot_free && !job_inv_pending[job] && ctx_avail && !load_req_valid;
@@ -312,6 +315,7 @@ module kl_jobq_arb
       load_req.rv <= job_rv[action_job];
       load_req.slot <= action_slot;
       load_req.combine <= job_combine[action_job];
+      load_req.costs <= job_costs[action_job];
       load_req.ctx <= ctx_pick;
       load_req.in_addr <= job_in_addr[action_job];
       load_req.e_bits <= job_e_bits[action_job];
@@ -350,7 +354,7 @@ module kl_jobq_arb
   else $error("kl_jobq_arb: registered step does not match its grant");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      action_load |-> !slot_held[action_slot] && ctx_avail)
+      action_load |-> (job_costs[action_job] || !slot_held[action_slot]) && ctx_avail)
   else $error("kl_jobq_arb: load dispatched onto a held slot or without a context");
 
   assert property (@(posedge clk) disable iff (!rst_n) action_invalidate |-> action_abort)

@@ -49,6 +49,7 @@ module kl_jobq_cpl
 );
 
   localparam int unsigned RecordBytes = 16;
+  localparam int unsigned LenBits = $bits(wr_req.len);
   localparam int unsigned RecordShift = $clog2(RecordBytes);
   localparam int unsigned WriteBits = $clog2(MaxWrites + 1);
   localparam int unsigned SlotBits = $clog2(MaxWrites);
@@ -206,7 +207,7 @@ module kl_jobq_cpl
     end
     if (addr_move) begin
       wr_req.addr <= {addr_high_base_q + 32'(addr_carry_q), addr_low_q};
-      wr_req.len <= 16'(RecordBytes);
+      wr_req.len <= LenBits'(RecordBytes);
       wr_req.job <= addr_job_q;
       beat_record_q <= addr_record_q;
     end

@@ -24,6 +24,7 @@ module kl_jobq_fetch
     input logic                                flush_valid,
     input logic     [RINGS-1:0]                flush_mask,
     input logic     [CODES-1:0]                code_valid,
+    input logic     [CODES-1:0][          3:0] code_aligned,
 
     output logic [RINGS-1:0][IndexBits-1:0] ring_tail,
     output logic [RINGS-1:0]                ring_disable,
@@ -54,6 +55,7 @@ module kl_jobq_fetch
 );
 
   localparam int unsigned DescBytes = 32;
+  localparam int unsigned LenBits = $bits(rd_req.len);
   localparam int unsigned DescShift = $clog2(DescBytes);
   localparam int unsigned ReadBits = $clog2(MaxReads + 1);
   localparam int unsigned OrderBits = $clog2(JOBS);
@@ -116,6 +118,8 @@ module kl_jobq_fetch
   logic beat_err;
   kl_desc_t beat_desc;
   logic desc_bad;
+  logic desc_costs;
+  logic desc_unaligned;
   logic unused_count;
 
   // arrival
@@ -214,7 +218,7 @@ module kl_jobq_fetch
     end
     if (addr_move) begin
       rd_req.addr <= {addr_high_base_q + 32'(addr_carry_q), addr_low_q};
-      rd_req.len  <= 16'(DescBytes);
+      rd_req.len  <= LenBits'(DescBytes);
       rd_req.job  <= addr_job_q;
     end
   end
@@ -320,8 +324,13 @@ module kl_jobq_fetch
   assign beat_last = rd_data.last;
   assign beat_err = beat_err_q || rd_data.err;
   assign beat_desc = kl_desc_t'({rd_data.data, first_beat_q});
-  assign desc_bad = beat_desc.op > 2'(KL_OP_ENCODE) || beat_desc.iter_limit > 5'(Cfg.max_iter) ||
-      beat_desc.e_bits == '0 || beat_desc.e_bits > 16'(Cfg.max_e);
+  assign desc_costs = beat_desc.op == 2'(KL_OP_COSTS);
+  assign desc_bad = beat_desc.op > 2'(KL_OP_COSTS) || beat_desc.iter_limit > 5'(Cfg.max_iter) ||
+      beat_desc.e_bits == '0 || beat_desc.e_bits > 16'(Cfg.max_e) ||
+      (desc_costs && (beat_desc.combine || beat_desc.e_bits > 16'(Cfg.max_cost_e)));
+
+  // needs a valid code, so it is checked after BAD_CODE
+  assign desc_unaligned = desc_costs && !code_aligned[beat_desc.code][beat_desc.rv];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -367,6 +376,8 @@ module kl_jobq_fetch
         arrive_status_q <= KL_ST_BAD_DESC;
       end else if (!code_valid[beat_desc.code]) begin
         arrive_status_q <= KL_ST_BAD_CODE;
+      end else if (desc_unaligned) begin
+        arrive_status_q <= KL_ST_BAD_DESC;
       end else begin
         arrive_status_q <= KL_ST_OK;
         arrive_good_q   <= 1'b1;

@@ -60,12 +60,12 @@ class Struct:
         return values
 
 
-DMA_REQ = Struct(("addr", 64), ("len", 16), ("job", 3))
+DMA_REQ = Struct(("addr", 64), ("len", 17), ("job", 3))
 DMA_RDATA = Struct(("data", 128), ("count", 5), ("last", 1), ("err", 1), ("job", 3))
 DMA_WDATA = Struct(("data", 128), ("last", 1))
 DMA_WRSP = Struct(("job", 3), ("err", 1))
-LOAD_REQ = Struct(("job", 3), ("code", 4), ("rv", 2), ("slot", 5), ("combine", 1), ("ctx", 2), ("in_addr", 64),
-                  ("e_bits", 14))
+LOAD_REQ = Struct(("job", 3), ("code", 4), ("rv", 2), ("slot", 5), ("combine", 1), ("costs", 1), ("ctx", 2),
+                  ("in_addr", 64), ("e_bits", 14))
 LOAD_RSP = Struct(("job", 3), ("ctx", 2), ("status", 4), ("combined", 1), ("added", 1))
 DEC_REQ = Struct(("job", 3), ("code", 4), ("ctx", 2), ("iter_limit", 5), ("offset", 8), ("out_addr", 64))
 DEC_RSP = Struct(("job", 3), ("status", 4), ("iters", 5), ("weight", 10))
@@ -275,8 +275,9 @@ class Env:
             status = await self.lite.read(job.CODE_STATUS)
             if not status & 2:
                 break
-        assert status == 1, f"code {index} not accepted: {status:#x}"
         self.table.load(index, code)
+        expected = 1 | self.table.aligned(index) << 8
+        assert status == expected, f"code {index}: CODE_STATUS {status:#x}, expected {expected:#x}"
 
     async def setup_rings(self, ring_size=4, cpl_size=4, enable=(0, 1, 2, 3), cpl_enable=True):
         lite = self.lite
@@ -484,7 +485,7 @@ class Env:
 
             inv = SLOT_INV.unpack(dut.slot_inv.value)
             if inv["valid"]:
-                if any(entry["slot"] == inv["slot"] for entry in loading.values()):
+                if any(entry["slot"] == inv["slot"] and not entry["costs"] for entry in loading.values()):
                     self.fail(f"slot {inv['slot']} invalidated while a job loads it")
                 self.slot_valid &= ~(1 << inv["slot"])
                 self.slot_invalidates.append((now, inv["slot"]))
@@ -504,7 +505,14 @@ class Env:
                 tag = tag_of(req["in_addr"])
                 if req["job"] in loading:
                     self.fail(f"job {req['job']} loads twice")
-                if any(entry["slot"] == req["slot"] for entry in loading.values()):
+                posted = self.posted.get(tag)
+                if posted is not None:
+                    desc = posted[2]
+                    if req["costs"] != int(desc.op == job.COSTS) or req["e_bits"] != desc.e_bits:
+                        self.fail(f"tag {tag}: load request {req} for OP {desc.op}, E {desc.e_bits}")
+                # a symbol-cost job holds no slot, so only bit-LLR loads may not share one
+                if not req["costs"] and any(entry["slot"] == req["slot"] and not entry["costs"]
+                                            for entry in loading.values()):
                     self.fail(f"slot {req['slot']} loaded by two jobs")
                 owner = self.ctx_owner.get(req["ctx"])
                 decoded = any(entry["tag"] == owner for entry in self.dec_requests)
@@ -514,7 +522,8 @@ class Env:
                 self.ctx_owner[req["ctx"]] = tag
                 self.job_tag[req["job"]] = tag
                 duration = self.load_cycles.get(tag, self.rng.randrange(20, 120))
-                loading[req["job"]] = dict(req, tag=tag, done_at=now + duration, combine_at=now + duration - 10,
+                combine_at = now + duration if req["costs"] else now + duration - 10
+                loading[req["job"]] = dict(req, tag=tag, done_at=now + duration, combine_at=combine_at,
                                            aborted=False)
                 self.loads.append(dict(req, tag=tag, cycle=now, slot_was_valid=bool(self.slot_valid >> req["slot"] & 1)))
 
@@ -526,6 +535,8 @@ class Env:
                         status, combined = job.ABORTED, 0
                     elif entry["in_addr"] in self.read_errors:
                         status, combined = job.READ_ERR, 0
+                    elif entry["costs"]:
+                        status, combined = job.OK, 0
                     else:
                         status, combined = job.OK, 1
                         added = int(bool(entry["combine"]) and bool(self.slot_valid >> entry["slot"] & 1))
@@ -684,7 +695,7 @@ class Env:
         status, iters, weight = decode_result(desc.tag)
         if desc.out_addr in self.write_errors:
             status = job.WRITE_ERR
-        return dict(status=status, combined=1, iterations=iters, weight=weight)
+        return dict(status=status, combined=int(desc.op == job.DECODE), iterations=iters, weight=weight)
 
     def record_of(self, tag):
         ring, index, _ = self.posted[tag]
@@ -728,7 +739,7 @@ class Env:
             self.fail(f"tag {tag}: record started {len(takes)} times")
             return
         event = takes[0]["event"]
-        if desc.op != job.DECODE or want["status"] not in (job.OK, job.DECODE_FAIL):
+        if desc.op == job.ENCODE or want["status"] not in (job.OK, job.DECODE_FAIL):
             if event is not None:
                 self.fail(f"tag {tag} with status {want['status']}: histogram event {event}")
             return
@@ -743,7 +754,8 @@ class Env:
             sorted(tags_by_lap(self, self.desc_reads), key=lambda t: tags_by_lap(self, self.desc_reads)[t]))}
         by_slot = {}
         for load in self.loads:
-            by_slot.setdefault(load["slot"], []).append(load["tag"])
+            if not load["costs"]:
+                by_slot.setdefault(load["slot"], []).append(load["tag"])
         for slot, tags in by_slot.items():
             positions = [read_order.get(tag, -1) for tag in tags]
             if positions != sorted(positions):
@@ -922,6 +934,236 @@ async def slot_serialization(dut):
             r["cycle"] for r in env.enc_requests if r["tag"] == desc.tag)
         assert cycle < first_done, f"ring 1 waited for ring 0's slot (tag {desc.tag})"
     env.check_once([first.tag, second.tag, behind.tag, cross.tag] + [d.tag for d in other])
+    env.check_slot_order()
+    env.assert_clean()
+
+
+# code 0 starts every RV on a symbol, code 1 (k0 of 0, 401, 790 and 1191) only RV 0
+COST_CODES = ("n192_r12", "n288_r23")
+ABORTED_RECORD = dict(status=job.ABORTED, combined=0, iterations=0, weight=0)
+
+
+@cocotb.test(timeout_time=60_000 * CLK_NS, timeout_unit="ns")
+async def cost_descriptor_checks(dut):
+    """OP 2 and OP 3 descriptors that complete at once read no data, and BAD_CODE wins over the RV check."""
+    env = Env(dut, seed=23, latency=40)
+    await env.start(code_names=COST_CODES)
+    await env.setup_rings()
+    cases = [
+        (dict(op=job.COSTS, combine=1, e_bits=10), job.BAD_DESC),
+        (dict(op=job.COSTS, e_bits=0), job.BAD_DESC),
+        (dict(op=job.COSTS, e_bits=1537), job.BAD_DESC),
+        (dict(op=job.COSTS, e_bits=9216), job.BAD_DESC),
+        (dict(op=job.COSTS, code=1, rv=1, e_bits=10), job.BAD_DESC),
+        (dict(op=job.COSTS, code=1, rv=3, e_bits=1536), job.BAD_DESC),
+        (dict(op=3, e_bits=10), job.BAD_DESC),
+        (dict(op=3, code=UNUSED_CODE), job.BAD_DESC),
+        (dict(op=job.COSTS, code=UNUSED_CODE, combine=1), job.BAD_DESC),
+        (dict(op=job.COSTS, code=UNUSED_CODE, rv=1, e_bits=10), job.BAD_CODE),
+        (dict(op=job.COSTS, code=UNUSED_CODE, rv=0, e_bits=1536), job.BAD_CODE),
+        (dict(op=job.COSTS, code=1, rv=0, e_bits=1536), job.OK),
+        (dict(op=job.COSTS, code=0, rv=2, e_bits=1), job.OK),
+        (dict(op=job.COSTS, code=0, rv=3, e_bits=1023, slot=31), job.OK),
+        (dict(op=job.COSTS, code=0, rv=1, e_bits=1024, iter_limit=30), job.OK),
+        (dict(op=job.DECODE, code=1, rv=1, e_bits=1537), job.OK),
+    ]
+    checker = job.JobModel()
+    checker.table = env.table
+    descs = []
+    for fields, status in cases:
+        desc = env.descriptor(**fields)
+        seen = checker.check_descriptor(desc)
+        assert (seen or job.OK) == status, f"model gives {seen} for {fields}, the specification {status}"
+        descs.append(desc)
+    await env.post(0, descs[:8])
+    await env.post(1, descs[8:])
+    await env.wait_records(len(descs))
+    await ClockCycles(dut.clk, 100)
+    env.check_once([desc.tag for desc in descs])
+
+    used = {load["tag"] for load in env.loads} | {req["tag"] for req in env.enc_requests}
+    for desc, (fields, status) in zip(descs, cases):
+        if status != job.OK and desc.tag in used:
+            env.fail(f"{fields}: refused with {status} but its data was read")
+        if status == job.OK and desc.tag not in used:
+            env.fail(f"{fields}: completed without a load")
+    assert not env.slot_invalidates, f"slot invalidates {env.slot_invalidates}"
+    assert env.slot_valid == 1 << descs[-1].slot, f"slot_valid {env.slot_valid:#x}"
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=60_000 * CLK_NS, timeout_unit="ns")
+async def cost_job_ignores_slot(dut):
+    """A cost job naming a held slot goes at once, and jobs on that slot keep the order of the bit jobs."""
+    env = Env(dut, seed=29, latency=30)
+    env.ready_chance = 1.0
+    await env.start(code_names=COST_CODES)
+    await env.setup_rings()
+
+    # bit NEW, cost, bit COMBINE on one slot: the COMBINE waits for the NEW only
+    new = env.descriptor(slot=4)
+    cost = env.descriptor(op=job.COSTS, slot=4, rv=0, e_bits=192)
+    combine = env.descriptor(slot=4, combine=1)
+    env.load_cycles[new.tag] = 600
+    env.load_cycles[cost.tag] = 1500
+    env.load_cycles[combine.tag] = 40
+    env.dec_cycles[new.tag] = 30
+    env.dec_cycles[combine.tag] = 30
+    await env.post(0, [new, cost, combine])
+
+    # a cost job ahead of a NEW on its slot holds nothing back
+    cost_ahead = env.descriptor(op=job.COSTS, slot=9, code=1, rv=0, e_bits=700)
+    behind = env.descriptor(slot=9)
+    env.load_cycles[cost_ahead.tag] = 1500
+    env.load_cycles[behind.tag] = 40
+    await ClockCycles(dut.clk, 100)
+    await env.post(1, [cost_ahead, behind])
+    tags = [d.tag for d in (new, cost, combine, cost_ahead, behind)]
+    await wait_tags(env, tags)
+
+    loads = {load["tag"]: load for load in env.loads}
+    new_done = loads[new.tag]["cycle"] + 600
+    assert loads[cost.tag]["cycle"] < new_done, "the cost job waited for the slot of the NEW"
+    assert loads[cost.tag]["costs"] == 1 and loads[new.tag]["costs"] == 0
+    assert loads[combine.tag]["cycle"] >= new_done, "the COMBINE did not wait for the NEW"
+    assert loads[combine.tag]["cycle"] < loads[cost.tag]["cycle"] + 1500, "the COMBINE waited for the cost job"
+    assert loads[combine.tag]["slot_was_valid"], "the COMBINE did not see the slot written by the NEW"
+    assert env.load_added[combine.tag] == 1
+    assert loads[behind.tag]["cycle"] < loads[cost_ahead.tag]["cycle"] + 1500, "the NEW waited for the cost job"
+    assert not env.slot_invalidates, f"slot invalidates {env.slot_invalidates}"
+    env.check_once(tags)
+    env.check_slot_order()
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=300_000 * CLK_NS, timeout_unit="ns")
+async def cost_traffic(dut):
+    """Cost jobs mixed with bit decodes, encodes and refused descriptors on four rings, each completing once."""
+    env = Env(dut, seed=31, latency=120)
+    env.hist_ready_chance = 0.8
+    await env.start(code_names=COST_CODES)
+    await env.setup_rings(ring_size=4, cpl_size=3)
+    rng = random.Random(37)
+    tags = []
+    for _ in range(120):
+        ring = rng.randrange(4)
+        kind = rng.random()
+        if kind < 0.35:
+            desc = env.descriptor(op=job.DECODE, slot=rng.randrange(4), combine=rng.randrange(2),
+                                  code=rng.randrange(2))
+        elif kind < 0.7:
+            desc = env.descriptor(op=job.COSTS, slot=rng.randrange(4), code=rng.randrange(2), rv=rng.randrange(4),
+                                  e_bits=rng.choice((1, 192, 1023, 1024, 1536, rng.randrange(1, 1537))))
+        elif kind < 0.85:
+            desc = env.descriptor(op=job.ENCODE)
+        else:
+            desc = env.descriptor(op=job.COSTS, code=rng.choice((0, 1, UNUSED_CODE)), rv=rng.randrange(4),
+                                  combine=rng.randrange(2), e_bits=rng.choice((0, 1536, 1537)))
+        if desc.op == job.COSTS:
+            env.load_cycles[desc.tag] = rng.randrange(20, 400)
+        if rng.random() < 0.08:
+            env.read_errors.add(desc.in_addr)
+        if rng.random() < 0.05:
+            env.write_errors.add(desc.out_addr)
+        while sum(1 for t in tags if env.posted[t][0] == ring and env.record_of(t) is None) >= 12:
+            await ClockCycles(dut.clk, 100)
+        env.place(ring, desc)
+        tags.append(desc.tag)
+        if rng.random() < 0.4:
+            await env.publish(ring)
+        if rng.random() < 0.2:
+            await ClockCycles(dut.clk, rng.randrange(200))
+    for ring in range(4):
+        await env.publish(ring)
+    await env.wait_records(len(tags), limit=250_000)
+    await ClockCycles(dut.clk, 200)
+    env.check_once(tags)
+    env.check_slot_order()
+    costs_loaded = sum(1 for load in env.loads if load["costs"])
+    assert costs_loaded >= 20, f"only {costs_loaded} cost loads"
+    assert await env.lite.read(job.STATUS) == 1
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=80_000 * CLK_NS, timeout_unit="ns")
+async def cost_abort_in_each_state(dut):
+    """An aborted cost job completes ABORTED with COMBINED 0 in every state and leaves the slot it names alone."""
+    env = Env(dut, seed=41, latency=30)
+    env.ready_chance = 1.0
+    await env.start(code_names=COST_CODES)
+    await env.setup_rings()
+    overrides = {}
+
+    # slot 12 holds a NEW's LLRs, and every cost job below names it
+    written = env.descriptor(slot=12)
+    await env.post(0, [written])
+    await env.wait_records(1)
+
+    # queued in its ring behind a bit job that waits for a held slot
+    holder = env.descriptor(slot=2)
+    waiter = env.descriptor(slot=2, combine=1)
+    queued = env.descriptor(op=job.COSTS, slot=12, rv=0)
+    env.load_cycles[holder.tag] = 600
+    await env.post(0, [holder, waiter, queued])
+    await ClockCycles(dut.clk, 200)
+    await env.abort(queued.tag)
+    overrides[queued.tag] = ABORTED_RECORD
+    await env.wait_records(4)
+    assert not any(load["tag"] == queued.tag for load in env.loads), "the queued cost job was loaded"
+
+    # during the cost fetch, early and just before its end
+    for delay in (150, 495):
+        fetching = env.descriptor(op=job.COSTS, slot=12, rv=0)
+        env.load_cycles[fetching.tag] = 500
+        await env.post(1, [fetching])
+        while not any(load["tag"] == fetching.tag for load in env.loads):
+            await ClockCycles(dut.clk, 1)
+        start = next(load["cycle"] for load in env.loads if load["tag"] == fetching.tag)
+        await ClockCycles(dut.clk, max(0, start + delay - cycle_now()))
+        await env.abort(fetching.tag)
+        overrides[fetching.tag] = ABORTED_RECORD
+        await wait_tags(env, [fetching.tag])
+        # the late abort may land after the load has answered, and then the decoder side takes it
+        job_id = next(load["job"] for load in env.loads if load["tag"] == fetching.tag)
+        if delay == 150:
+            assert any(j == job_id for _, j in env.load_aborts), "no load abort for the fetch"
+
+    # waiting for a decoder slot frees its context
+    env.dec_stall = True
+    waiting = env.descriptor(op=job.COSTS, slot=12, rv=0)
+    await env.post(2, [waiting])
+    while not any(load["tag"] == waiting.tag for load in env.loads):
+        await ClockCycles(dut.clk, 10)
+    await ClockCycles(dut.clk, 200)
+    await env.abort(waiting.tag)
+    overrides[waiting.tag] = ABORTED_RECORD
+    await wait_tags(env, [waiting.tag])
+    env.dec_stall = False
+    assert not any(req["tag"] == waiting.tag for req in env.dec_requests)
+
+    # in a decoder slot
+    decoding = env.descriptor(op=job.COSTS, slot=12, rv=0)
+    env.dec_cycles[decoding.tag] = 600
+    await env.post(2, [decoding])
+    while not any(req["tag"] == decoding.tag for req in env.dec_requests):
+        await ClockCycles(dut.clk, 10)
+    await ClockCycles(dut.clk, 50)
+    await env.abort(decoding.tag)
+    overrides[decoding.tag] = ABORTED_RECORD
+    await wait_tags(env, [decoding.tag])
+    job_id = next(load["job"] for load in env.loads if load["tag"] == decoding.tag)
+    assert any(j == job_id for _, j in env.dec_aborts), "no decoder abort"
+
+    # the contexts all came back: three cost jobs and a COMBINE onto slot 12 still run
+    after = [env.descriptor(op=job.COSTS, slot=12, rv=0) for _ in range(3)] + [env.descriptor(slot=12, combine=1)]
+    await env.post(3, after)
+    await wait_tags(env, [d.tag for d in after])
+
+    tags = [d.tag for d in [written, holder, waiter, queued, waiting, decoding] + after] + list(overrides)
+    env.check_once(sorted(set(tags)), overrides)
+    assert not any(slot == 12 for _, slot in env.slot_invalidates), "an aborted cost job cleared slot 12"
+    assert env.slot_valid >> 12 & 1
+    assert env.load_added[after[-1].tag] == 1, "the COMBINE did not find slot 12 valid"
     env.check_slot_order()
     env.assert_clean()
 

@@ -10,6 +10,10 @@ import kl_sim
 from test_kl_jobq import (  # noqa: F401
     abort_in_each_state,
     completion_ring_full,
+    cost_abort_in_each_state,
+    cost_descriptor_checks,
+    cost_job_ignores_slot,
+    cost_traffic,
     descriptor_read_error,
     flush_racing_dispatch,
     flush_then_read_error,
