@@ -178,10 +178,12 @@ class DecoderEnv:
         dut.codes.value = pack_table(words)
         dut.rst_n.value = 1
         for name in ("entry_req_ready", "entry_rsp_valid", "ctx_wr_valid", "dec_req_valid", "unload_req_ready",
-                     "unload_data_ready"):
+                     "unload_data_ready", "cost_wr_valid"):
             getattr(dut, name).value = 0
         dut.entry_rsp.value = 0
         dut.ctx_wr.value = 0
+        dut.ctx_start.value = 0
+        dut.cost_wr.value = 0
         dut.dec_req.value = 0
         dut.abort.value = 0
         dut.clk.value = 0

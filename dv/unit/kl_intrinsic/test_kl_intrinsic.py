@@ -1,4 +1,4 @@
-# Testbench of kl_intrinsic against the model's intrinsic costs
+# Testbench of kl_intrinsic against the model's intrinsic costs and the passed-through symbol costs
 import os
 import random
 from pathlib import Path
@@ -38,6 +38,15 @@ def pack_llr(llr):
     return word
 
 
+def pack_costs(four):
+    """four: (16, 4) costs of one beat -> the in_cost vector."""
+    word = 0
+    for lane in range(LANES):
+        for j in range(4):
+            word |= int(four[lane][j]) << ((lane * 4 + j) * 8)
+    return word
+
+
 def unpack_costs(word):
     return [[(word >> ((lane * 4 + j) * 8)) & 0xFF for j in range(4)] for lane in range(LANES)]
 
@@ -47,14 +56,20 @@ async def start(dut):
     dut.rst_n.value = 0
     dut.in_ctl.value = 0
     dut.in_llr.value = 0
+    dut.in_costs.value = 0
+    dut.in_cost.value = 0
     for _ in range(3):
         await FallingEdge(dut.clk)
     dut.rst_n.value = 1
 
 
-async def run_slots(dut, slots, rng, gap_chance=0.0):
-    """Drive one slot per entry of slots, each a (16, 6) LLR array, and return the
-    (16, 64) costs of each slot as read at the outputs."""
+async def run_slots(dut, slots, rng, gap_chance=0.0, kinds=None):
+    """Drive one slot per entry of slots, each a (16, 6) LLR array or, where kinds has
+    "costs", a (16, 64) cost array, and return the (16, 64) costs of each slot as read at
+    the outputs."""
+    kinds = kinds or ["llr"] * len(slots)
+    # the cost port's noise has its own generator, so the LLR-only runs drive what they always drove
+    noise = random.Random(seed() + 100)
     schedule = []
     for index, llr in enumerate(slots):
         if index and rng.random() < gap_chance:
@@ -75,16 +90,26 @@ async def run_slots(dut, slots, rng, gap_chance=0.0):
             slot += beat == 0
             for lane, four in enumerate(unpack_costs(int(dut.out_cost.value))):
                 costs[slot, lane, 4 * beat : 4 * beat + 4] = four
+        cost_flag = noise.randrange(2)
+        cost_beat = rng_cost_beat(noise)
         if step is None:
             ctl = random_ctl(rng, 0, rng.randrange(BEATS))
             llr = rng_llr(rng)
         else:
             index, beat = step
             ctl = pack_ctl(1, beat, index % 24, 3 + index % 22, index % 16)
-            # only beat 0 carries the LLRs, the other beats drive noise
-            llr = slots[index] if beat == 0 else rng_llr(rng)
+            # only beat 0 carries the LLRs and the kind, the other beats drive noise
+            if kinds[index] == "costs":
+                llr = rng_llr(noise)
+                cost_beat = [row[4 * beat : 4 * beat + 4] for row in slots[index]]
+            else:
+                llr = slots[index] if beat == 0 else rng_llr(rng)
+            if beat == 0:
+                cost_flag = int(kinds[index] == "costs")
         dut.in_ctl.value = ctl
         dut.in_llr.value = pack_llr(llr)
+        dut.in_costs.value = cost_flag
+        dut.in_cost.value = pack_costs(cost_beat)
         driven_ctl.append(ctl)
 
     # the control word comes out exactly LATENCY cycles later
@@ -93,17 +118,25 @@ async def run_slots(dut, slots, rng, gap_chance=0.0):
     return costs
 
 
+def rng_cost_beat(rng):
+    return [[rng.randrange(256) for _ in range(4)] for _ in range(LANES)]
+
+
 def rng_llr(rng):
     return [[rng.randint(-127, 127) for _ in range(6)] for _ in range(LANES)]
 
 
-def check(slots, costs):
-    expected = ems.intrinsic(np.asarray(slots, dtype=np.int64))
+def check(slots, costs, kinds=None):
+    kinds = kinds or ["llr"] * len(slots)
     for index in range(len(slots)):
+        if kinds[index] == "costs":
+            expected = np.asarray(slots[index], dtype=np.int64)
+        else:
+            expected = ems.intrinsic(np.asarray(slots[index], dtype=np.int64)[None])[0]
         for lane in range(LANES):
-            assert np.array_equal(costs[index, lane], expected[index, lane]), (
-                f"slot {index} lane {lane}: llr {list(slots[index][lane])}\n"
-                f"  got      {costs[index, lane].tolist()}\n  expected {expected[index, lane].tolist()}"
+            assert np.array_equal(costs[index, lane], expected[lane]), (
+                f"slot {index} ({kinds[index]}) lane {lane}: input {list(slots[index][lane])}\n"
+                f"  got      {costs[index, lane].tolist()}\n  expected {expected[lane].tolist()}"
             )
 
 
@@ -132,6 +165,28 @@ async def extreme_llrs(dut):
     check(slots, costs)
     # all-zero LLRs give the 64-way tie at cost 0
     assert not costs[0].any()
+
+
+@cocotb.test(timeout_time=4000 * CLK_NS, timeout_unit="ns")
+async def cost_pass_through(dut):
+    """Symbol-cost and bit-LLR slots in random order, back to back and with gaps. A cost
+    slot's beat b must come out as labels 4b to 4b + 3 of its costs, with the LLR path's
+    latency."""
+    rng = random.Random(seed() + 2)
+    await start(dut)
+    kinds = [rng.choice(("llr", "costs")) for _ in range(100)]
+    kinds[:4] = ["costs", "costs", "llr", "costs"]
+    slots = []
+    for kind in kinds:
+        if kind == "llr":
+            slots.append(rng_llr(rng))
+        else:
+            corner = rng.random()
+            if corner < 0.1:
+                slots.append([[rng.choice((0, 255)) for _ in range(64)] for _ in range(LANES)])
+            else:
+                slots.append([[rng.randrange(256) for _ in range(64)] for _ in range(LANES)])
+    check(slots, await run_slots(dut, slots, rng, gap_chance=0.3, kinds=kinds), kinds)
 
 
 def run(name, sim=None):
