@@ -35,7 +35,10 @@ module kl_pack_bytes
 
   logic [HeldBits-1:0] held_q;
   logic [FillBits-1:0] fill_q;
+  logic [FillBits-1:0] fill_popped;
   logic [FillBits-1:0] fill_after_pop;
+  logic [HeldBits-1:0] held_kept;
+  logic [HeldBits-1:0] held_popped;
   logic push;
   logic pop;
 
@@ -44,17 +47,22 @@ module kl_pack_bytes
   assign push = piece_valid && piece_ready;
   assign beat_valid = fill_q >= FillBits'(BeatUnits) || (flush && fill_q != '0);
   assign pop = beat_valid && beat_ready;
-  assign fill_after_pop = pop ? (fill_q >= FillBits'(BeatUnits) ? fill_q - FillBits'(BeatUnits) : '0)
-      : fill_q;
+  assign fill_popped = fill_q >= FillBits'(BeatUnits) ? fill_q - FillBits'(BeatUnits) : '0;
+  assign fill_after_pop = pop ? fill_popped : fill_q;
   assign beat = held_q[BeatBits-1:0];
 
-  // bits above the fill level stay 0, so a piece is simply ORed in
+  // Both outcomes of the pop are shifted from registers and pop picks one at the end,
+  // because pop comes late through flush and beat_ready and the shift fans out wide.
+  // Bits above the fill level stay 0, so a piece is simply ORed in.
+  assign held_kept = held_q | (push ? HeldBits'(piece) << (UnitBits * int'(fill_q)) : '0);
+  assign held_popped = (held_q >> BeatBits)
+      | (push ? HeldBits'(piece) << (UnitBits * int'(fill_popped)) : '0);
+
   always_ff @(posedge clk) begin
     if (clear) begin
       held_q <= '0;
     end else if (pop || push) begin
-      held_q <= (pop ? held_q >> BeatBits : held_q)
-          | (push ? HeldBits'(piece) << (UnitBits * int'(fill_after_pop)) : '0);
+      held_q <= pop ? held_popped : held_kept;
     end
   end
 
