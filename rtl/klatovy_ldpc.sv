@@ -184,6 +184,11 @@ module klatovy_ldpc
   // pipeline links
   kl_ctx_wr_t ctx_wr;
   logic ctx_wr_valid;
+  kl_ctx_start_t ctx_start;
+  kl_cost_wr_t cost_wr;
+  logic cost_wr_valid;
+  logic cost_wr_ready;
+  logic cost_wr_idle;
   kl_unload_req_t unload_req;
   logic unload_req_valid;
   logic unload_req_ready;
@@ -403,6 +408,11 @@ module klatovy_ldpc
       .llr_rd_data_ready(rd_data_ready[DMA_RD_LLR]),
       .ctx_wr           (ctx_wr),
       .ctx_wr_valid     (ctx_wr_valid),
+      .ctx_start        (ctx_start),
+      .cost_wr          (cost_wr),
+      .cost_wr_valid    (cost_wr_valid),
+      .cost_wr_ready    (cost_wr_ready),
+      .cost_wr_idle     (cost_wr_idle),
       .cw_hdr           (cw_hdr),
       .cw_hdr_valid     (cw_hdr_valid),
       .cw_hdr_ready     (cw_hdr_ready),
@@ -437,6 +447,11 @@ module klatovy_ldpc
       .entry_rsp_valid  (dec_entry_rsp_valid),
       .ctx_wr           (ctx_wr),
       .ctx_wr_valid     (ctx_wr_valid),
+      .ctx_start        (ctx_start),
+      .cost_wr          (cost_wr),
+      .cost_wr_valid    (cost_wr_valid),
+      .cost_wr_ready    (cost_wr_ready),
+      .cost_wr_idle     (cost_wr_idle),
       .dec_req          (dec_req),
       .dec_req_valid    (dec_req_valid),
       .dec_req_ready    (dec_req_ready),
