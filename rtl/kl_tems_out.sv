@@ -195,6 +195,78 @@ module kl_tems_out
   end
 
 `ifndef SYNTHESIS
+  // The pipeline stages of the package are counted by hand, and three of them live in the
+  // VNU's sort and merge modules. We check each count here against the data, so that a stage
+  // added anywhere on the path fails here rather than as a wrong cost further on.
+  localparam int unsigned ListStages = SORT_STAGES + MERGE_STAGES + STREAM_STAGES;
+  localparam int unsigned CheckSettle = SELECT_STAGES + ListStages;
+
+  int unsigned check_age_q;
+  kl_cost_t [SORT_STAGES-1:0][Group-1:0] check_cost_q;
+  logic [COST_BITS+GF_BITS-1:0] check_group_best;
+  logic [COST_BITS+GF_BITS-1:0] check_running;
+  logic [COST_BITS+GF_BITS-1:0] check_best_q;
+  kl_sym_t check_edge_best_q;
+  logic [ListStages-1:0] check_first_q;
+  logic check_sorted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_age_q <= 0;
+    end else if (check_age_q < CheckSettle) begin
+      check_age_q <= check_age_q + 1;
+    end
+  end
+
+  // best (cost, symbol) of the priced group and of the edge so far
+  always_comb begin
+    check_group_best = '1;
+    for (int candidate = 0; candidate < Group; candidate++) begin
+      if ({price_cost_q[candidate], price_group_q, LowBits'(candidate)} < check_group_best) begin
+        check_group_best = {price_cost_q[candidate], price_group_q, LowBits'(candidate)};
+      end
+    end
+    check_running = price_group_q == '0 || check_group_best < check_best_q ? check_group_best
+        : check_best_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (price_valid_q) begin
+      check_best_q <= check_running;
+      if (price_group_q == '1) check_edge_best_q <= check_running[GF_BITS-1:0];
+    end
+  end
+
+  // first group of each edge, ListStages cycles back
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_first_q <= '0;
+    end else begin
+      check_first_q <= {check_first_q[ListStages-2:0], price_valid_q && price_group_q == '0};
+    end
+  end
+
+  // the sorter's output is its input of SORT_STAGES cycles before, in (cost, index) order
+  always_ff @(posedge clk) begin
+    check_cost_q[0] <= price_cost_q;
+    for (int stage = 1; stage < SORT_STAGES; stage++) begin
+      check_cost_q[stage] <= check_cost_q[stage-1];
+    end
+  end
+
+  always_comb begin
+    check_sorted = 1'b1;
+    for (int position = 0; position < Group; position++) begin
+      if (sorted_cost[position] != check_cost_q[SORT_STAGES-1][sorted_index[position]]) begin
+        check_sorted = 1'b0;
+      end
+      if (position > 0 && {sorted_cost[position-1], sorted_index[position-1]}
+          >= {sorted_cost[position], sorted_index[position]}) begin
+        check_sorted = 1'b0;
+      end
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
   // The checks skip time zero, where a random start state can show a clock edge before the
   // testbench has lowered rst_n.
@@ -211,6 +283,35 @@ module kl_tems_out
       sort_group_q[1]
   ) + 1'b1)
   else $error("kl_tems_out: groups of an edge not merged back to back");
+
+  // stage counts of OUT_STAGES
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0 || check_age_q < CheckSettle)
+    price_valid_q == $past(
+      cmd.out_valid, SELECT_STAGES
+  ))
+  else $error("kl_tems_out: the select stages differ from SELECT_STAGES");
+
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0 || check_age_q < CheckSettle)
+    $past(
+      price_valid_q, SORT_STAGES
+  ) |-> check_sorted)
+  else $error("kl_tems_out: the sorted group is not the one priced SORT_STAGES cycles before");
+
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0 || check_age_q < CheckSettle)
+    check_first_q[ListStages-1] |-> out_pair.sym == check_edge_best_q && out_pair.cost == '0)
+  else
+    $error(
+        "kl_tems_out: first pair of an edge is %0d at %0d, the edge's best symbol is %0d",
+        $sampled(
+            out_pair.sym
+        ),
+        $sampled(
+            out_pair.cost
+        ),
+        $sampled(
+            check_edge_best_q
+        )
+    );
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -14,12 +14,19 @@ package kl_tems_pkg;
   localparam logic [EDGE_BITS-1:0] NO_EDGE = '1;
 
   // Row cycles of the engine, counted from the row's first input beat. The minima
-  // table takes its last write two cycles after the last beat, the extra column
-  // needs three cycles past its 63 steps, and the output pipeline takes 23 cycles
-  // from the first read of an edge to its first pair at the port.
+  // table takes its last write two cycles after the last beat, and the extra column
+  // needs three cycles past its 63 steps.
   localparam int unsigned RMW_CYCLES = 2;
   localparam int unsigned SCAN_TAIL = 3;
-  localparam int unsigned OUT_STAGES = 23;
+
+  // Output pipeline, from the first read of an edge to its first pair at the port.
+  // The sort, merge and stream stages are those of kl_vnu_sort4 and kl_vnu_top16, and
+  // kl_tems_out checks them in simulation against the pairs that leave.
+  localparam int unsigned SELECT_STAGES = 3;
+  localparam int unsigned SORT_STAGES = 2;
+  localparam int unsigned MERGE_STAGES = GF_SIZE / 4;
+  localparam int unsigned STREAM_STAGES = 2;
+  localparam int unsigned OUT_STAGES = SELECT_STAGES + SORT_STAGES + MERGE_STAGES + STREAM_STAGES;
 
   // Commands of the sequencer run this many cycles ahead of the lanes
   localparam int unsigned CMD_AHEAD = 2;
