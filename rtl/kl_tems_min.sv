@@ -201,6 +201,24 @@ module kl_tems_min
     end
   end
 
+  // The input set (z_edge_q, z_q and beta_q) belongs to a row from its first beat until the
+  // extra column copies z and beta at the row's last beat. The sequencer keeps rows apart by
+  // its span tables, so we check the registers' own use here as well.
+  logic check_input_held_q;
+  kl_tems_edge_t check_input_edge_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_input_held_q <= 1'b0;
+      check_input_edge_q <= '0;
+    end else if (cmd.in_valid && cmd.in_last) begin
+      check_input_held_q <= 1'b0;
+    end else if (cmd.in_valid && cmd.in_beat == '0) begin
+      check_input_held_q <= 1'b1;
+      check_input_edge_q <= cmd.in_edge;
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */  // the checks are disabled during the asynchronous reset
   // The checks skip time zero, where a random start state can show a clock edge before the
   // testbench has lowered rst_n.
@@ -226,6 +244,20 @@ module kl_tems_min
 
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) count_q == check_count_q)
   else $error("kl_tems_min: minima count differs from the row's deviations");
+
+  // input register set
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    cmd.in_valid && cmd.in_beat == '0 && cmd.in_edge == '0 |-> !check_input_held_q)
+  else $error("kl_tems_min: a row wrote z and beta before the extra column took the previous row's");
+
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    cmd.in_valid && cmd.in_beat == '0 && cmd.in_edge != '0 |-> check_input_held_q
+      && cmd.in_edge == check_input_edge_q + 1'b1)
+  else $error("kl_tems_min: z of edge %0d written outside its row's input", $sampled(cmd.in_edge));
+
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    cmd.in_valid && cmd.in_last |-> check_input_held_q && cmd.in_edge == check_input_edge_q)
+  else $error("kl_tems_min: extra column took z and beta of a row whose input was cut");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -392,6 +392,29 @@ async def back_to_back(dut):
     dut._log.info("T-EMS row periods: %s", ", ".join(f"dc {dc}: {period}" for dc, period in periods.items()))
 
 
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def input_set_reuse(dut):
+    """For every weight from 3 to 24, a row followed by one whose first input beat comes in
+    the cycle after the first row's last beat. The second row is one heavier (weight 5 after
+    3 and 4, 24 after 24), so that only the input and table sets hold it back, and two rows
+    of weight 3 or 4 would be kept further apart by the extra column. The second row writes
+    the engine's input registers right after the extra column has taken the first row's z
+    and beta, so an early accept would overwrite them."""
+    rng = random.Random(seed() + 38)
+    bench = TemsBench(dut, rng)
+    await bench.reset()
+    for dc in range(MIN_DC, MAX_DC[TEMS] + 1):
+        pair = (dc, min(max(dc + 1, 5), MAX_DC[TEMS]))
+        assert tems_follow(*pair) == MSG_LEN * dc
+        rows = rows_of(rng, len(bench.rows), [(TEMS, weight) for weight in pair])
+        accepts = await bench.run(rows, [bench.cycle] * 2)
+        assert accepts[1] - accepts[0] == MSG_LEN * dc, (
+            f"{rows[1].describe()} accepted {accepts[1] - accepts[0]} cycles after {rows[0].describe()}, "
+            f"expected {MSG_LEN * dc}"
+        )
+    dut._log.info("%d rows, each pair's inputs back to back", len(bench.rows))
+
+
 @cocotb.test(timeout_time=300, timeout_unit="us")
 async def flat_worked_example(dut):
     """The worked example of the T-EMS section: edge 0 flat, edge 1 with deviations 1 at
@@ -608,6 +631,7 @@ async def tied_pair_paths(dut):
 TESTS = [
     "every_weight",
     "back_to_back",
+    "input_set_reuse",
     "flat_worked_example",
     "one_flat_input",
     "shortened_inputs",
