@@ -96,7 +96,7 @@ offset k0/6 (``k0_sym``, 9 bits). It divides the four k0 by 6 with a shift and
 subtract, one quotient bit a cycle over the 12 bits of k0, alongside the rest
 of its check, so no divider is built and the commit takes no longer than
 before. k0 is aligned when the remainder is 0. Both results go to the rest of
-the block in ``kl_code_t``, and CODE_STATUS.ALIGNED shows ``k0_aligned`` while
+the block in ``kl_code_t``, and CODE_ALIGN shows ``k0_aligned`` while
 the code is valid. For example, n288_r23 has k0 = 0, 401, 790 and 1,191, so
 only RV 0 is aligned, while every RV of n384_r13 (k0 = 0, 528, 1,056 and
 1,584) is aligned, with symbol offsets 0, 88, 176 and 264.

@@ -108,10 +108,10 @@ Offset     Name             Type  Reset                    Fields
 0x04C      CODE_K0_01       RW    0                        [11:0] k0[0], [27:16] k0[1]
 0x050      CODE_K0_23       RW    0                        [11:0] k0[2], [27:16] k0[3]
 0x054      CODE_CTRL        WO    --                       [0] COMMIT, [1] INVALIDATE
-0x058      CODE_STATUS      RO    0                        [0] VALID, [1] BUSY, [7:4] REASON,
-                                                           [11:8] ALIGNED
+0x058      CODE_STATUS      RO    0                        [0] VALID, [1] BUSY, [7:4] REASON
 0x05C      CODE_COUNT       RW    0                        [6:0] number of base entries, 0 for 2 nb
 0x060      CODE_CNP         RW    0                        [0] KIND, [8] OFFSET_EN, [23:16] OFFSET
+0x064      CODE_ALIGN       RO    0                        [3:0] ALIGNED, one bit per RV
 0x100+4e   CODE_ENTRY[e]    RW    0                        [3:0] row, [12:8] column, [21:16] shift,
                                                            [29:24] coefficient (e = 0 to 47)
 0x200+32r  RING_BASE_LO[r]  RW    0                        [31:5] ring base address bits 31:5
@@ -263,7 +263,7 @@ Reason  Name           Refused when
 11      CHECK_NODE     CODE_CNP.KIND is 0 (EMS) and a row weight is above 12
 ======  =============  =========================================================
 
-CODE_STATUS.ALIGNED has bit r set when the code is valid and k0[r] is a
+CODE_ALIGN.ALIGNED has bit r set when the code is valid and k0[r] is a
 multiple of 6, so that redundancy version r carries whole symbols and can be
 used by a symbol-cost decode (section "Symbol costs"). The commit works it out
 for each RV along with its check, and every bit reads 0 while the code is not
@@ -398,7 +398,7 @@ Bytes    Bits    Field
 Reserved fields are ignored. A descriptor with OP 3, ITER above 30, or E of 0
 or above 9,216 completes at once with BAD_DESC. So does a descriptor with OP 2
 and COMBINE 1, E above 1,536, or an RV whose k0 is not a multiple of 6
-(CODE_STATUS.ALIGNED). One whose code is not valid completes with BAD_CODE,
+(CODE_ALIGN). One whose code is not valid completes with BAD_CODE,
 which takes precedence over the RV check of OP 2 because that check needs a
 valid code. Neither reads any data. SLOT is ignored for OP 2.
 

@@ -57,6 +57,7 @@ module kl_regs_code
   localparam logic [AddrBits-1:0] AddrStatus = 'h058;
   localparam logic [AddrBits-1:0] AddrCount = 'h05C;
   localparam logic [AddrBits-1:0] AddrCnp = 'h060;
+  localparam logic [AddrBits-1:0] AddrAlign = 'h064;
   localparam logic [AddrBits-1:0] AddrEntry = 'h100;
   localparam logic [AddrBits-1:0] AddrEntryHigh = 'h300;
 
@@ -116,6 +117,7 @@ module kl_regs_code
   logic [31:0] view_count_q;
   logic [31:0] view_cnp_q;
   logic [31:0] view_status_q;
+  logic [31:0] view_align_q;
   logic [31:0] group_word;
   logic group_ack_q;
   logic [31:0] group_data_q;
@@ -334,7 +336,8 @@ module kl_regs_code
     view_k0_23_q <= k0_23_q[sel_q];
     view_count_q <= count_q[sel_q];
     view_cnp_q <= cnp_q[sel_q];
-    view_status_q <= {20'b0, aligned[sel_q], reason_q[sel_q], 2'b0, busy[sel_q], valid_q[sel_q]};
+    view_status_q <= {24'b0, reason_q[sel_q], 2'b0, busy[sel_q], valid_q[sel_q]};
+    view_align_q <= {28'b0, aligned[sel_q]};
   end
 
   always_comb begin
@@ -347,6 +350,7 @@ module kl_regs_code
       AddrStatus[AddrBits-1:2]: group_word = view_status_q;
       AddrCount[AddrBits-1:2]: group_word = view_count_q;
       AddrCnp[AddrBits-1:2]: group_word = view_cnp_q;
+      AddrAlign[AddrBits-1:2]: group_word = view_align_q;
       default: group_word = '0;
     endcase
   end

@@ -28,6 +28,7 @@
 #define KL_CODE_STATUS      0x058u
 #define KL_CODE_COUNT       0x05Cu
 #define KL_CODE_CNP         0x060u
+#define KL_CODE_ALIGN       0x064u
 /* Entries 0 to 47 sit below the ring registers and 48 to 71 above them */
 #define KL_CODE_ENTRY(e)                                  \
   ((uint32_t)(e) < 48u ? 0x100u + 4u * (uint32_t)(e)     \
@@ -151,10 +152,10 @@
 #define KL_CODE_STATUS_BUSY          0x00000002u
 #define KL_CODE_STATUS_REASON_SHIFT  4u
 #define KL_CODE_STATUS_REASON_MASK   0x000000F0u
-/* ALIGNED bit r: k0[r] of a valid code is a multiple of 6, so OP 2 may use RV r */
-#define KL_CODE_STATUS_ALIGNED_SHIFT 8u
-#define KL_CODE_STATUS_ALIGNED_MASK  0x00000F00u
-#define KL_CODE_STATUS_ALIGNED(r)    (1u << (8u + (uint32_t)(r)))
+
+/* CODE_ALIGN: bit r set when k0[r] of a valid code is a multiple of 6, so OP 2 may use RV r */
+#define KL_CODE_ALIGN_MASK      0x0000000Fu
+#define KL_CODE_ALIGN_RV(r)     (1u << (uint32_t)(r))
 
 /* Commit refuse reasons */
 #define KL_REASON_OK             0u

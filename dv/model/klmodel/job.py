@@ -31,6 +31,7 @@ CODE_CTRL = 0x054
 CODE_STATUS = 0x058
 CODE_COUNT = 0x05C
 CODE_CNP = 0x060
+CODE_ALIGN = 0x064
 CODE_ENTRY = 0x100
 CODE_ENTRY_HIGH = 0x300
 LOW_ENTRIES = 48
@@ -319,7 +320,7 @@ class CodeTable:
         return self.valid[index] or self.busy(index)
 
     def aligned(self, index):
-        """CODE_STATUS.ALIGNED: bit r set when the code is valid and k0[r] is a multiple of 6."""
+        """CODE_ALIGN.ALIGNED: bit r set when the code is valid and k0[r] is a multiple of 6."""
         if not self.valid[index]:
             return 0
         code = self.codes[index]
@@ -476,8 +477,9 @@ class Registers:
             return self.table.entries[select][entry_index(address)]
         if address == CODE_STATUS:
             table = self.table
-            status = int(table.valid[select]) | int(table.busy(select)) << 1 | table.reason[select] << 4
-            return status | table.aligned(select) << 8
+            return int(table.valid[select]) | int(table.busy(select)) << 1 | table.reason[select] << 4
+        if address == CODE_ALIGN:
+            return self.table.aligned(select)
         if address == CODE_VALID:
             return sum(1 << index for index in range(CODES) if self.table.valid[index])
         return self.values.get(address, 0)

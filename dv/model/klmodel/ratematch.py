@@ -25,7 +25,7 @@ def buffer_symbols(code):
 
 
 def aligned(code, rv):
-    """Whether a redundancy version starts on a symbol, as CODE_STATUS.ALIGNED says."""
+    """Whether a redundancy version starts on a symbol, as CODE_ALIGN says."""
     return code.k0[rv] % gf.BITS == 0
 
 

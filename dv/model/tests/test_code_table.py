@@ -8,7 +8,6 @@ from klmodel import job
 # CODE_STATUS fields and reasons
 VALID = 1
 BUSY_BIT = 2
-ALIGNED_SHIFT = 8
 ORDER = 2
 DIMENSIONS = 1
 BUSY = 10
@@ -18,8 +17,7 @@ OWN_OFFSET = 1 << 8 | 6 << 16
 
 
 def status(valid=0, busy=0, reason=0):
-    # every code here starts each RV on a symbol, so a valid one reads ALIGNED = 0xF
-    return valid * VALID | busy * BUSY_BIT | reason << 4 | valid * 0xF << ALIGNED_SHIFT
+    return valid * VALID | busy * BUSY_BIT | reason << 4
 
 
 def program(regs, index, code, count=None, cnp=None):

@@ -270,16 +270,16 @@ def test_bit_job_on_an_unaligned_rv_still_runs(model):
     assert model.check_descriptor(job.Descriptor(code=UNALIGNED_INDEX, rv=1, e_bits=100)) is None
 
 
-def test_code_status_reads_aligned_rvs():
+def test_code_align_reads_aligned_rvs():
     regs = job.Registers()
     assert program(regs, 4, codes.load("n288_r23")) == 1
-    assert regs.read(job.CODE_STATUS) >> 8 == 0x1
+    assert regs.read(job.CODE_ALIGN) == 0x1
     assert program(regs, 5, codes.load("n384_r13")) == 1
-    assert regs.read(job.CODE_STATUS) >> 8 == 0xF
+    assert regs.read(job.CODE_ALIGN) == 0xF
     regs.write(job.CODE_CTRL, job.CODE_INVALIDATE)
-    assert regs.read(job.CODE_STATUS) >> 8 == 0
+    assert regs.read(job.CODE_ALIGN) == 0
     regs.write(job.CODE_SEL, 4)
-    assert regs.read(job.CODE_STATUS) == 1 | 0x1 << 8
+    assert regs.read(job.CODE_STATUS) == 1 and regs.read(job.CODE_ALIGN) == 0x1
 
 
 @pytest.mark.parametrize("rv, e_sym", [(0, 192), (3, 250), (1, 500)])

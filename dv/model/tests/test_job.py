@@ -201,9 +201,9 @@ def test_ring_registers_locked_while_enabled():
 
 
 def program(regs, index, code, count=None, cnp=None):
-    """Loads a code into table slot index through the registers, commits it and returns VALID,
-    BUSY and REASON of CODE_STATUS. CODE_COUNT is left alone for a code whose count is 0, unless
-    a count is given, and CODE_CNP is the code's own unless cnp is given."""
+    """Loads a code into table slot index through the registers and commits it. CODE_COUNT is
+    left alone for a code whose count is 0, unless a count is given, and CODE_CNP is the code's
+    own unless cnp is given."""
     regs.write(job.CODE_SEL, index)
     dim, rm, k0_01, k0_23, entries = job.code_register_values(code)
     for address, value in ((job.CODE_DIM, dim), (job.CODE_RM, rm), (job.CODE_K0_01, k0_01), (job.CODE_K0_23, k0_23)):
@@ -214,7 +214,7 @@ def program(regs, index, code, count=None, cnp=None):
     for entry, value in enumerate(entries):
         regs.write(job.entry_address(entry), value)
     regs.write(job.CODE_CTRL, job.CODE_COMMIT)
-    return regs.read(job.CODE_STATUS) & 0xFF
+    return regs.read(job.CODE_STATUS)
 
 
 def test_code_commit_reasons():
@@ -235,6 +235,7 @@ def test_commit_while_valid_is_refused_and_code_kept():
     regs.write(job.CODE_DIM, 0)
     assert regs.read(job.CODE_DIM) == dim
     regs.write(job.CODE_CTRL, job.CODE_COMMIT)
-    assert regs.read(job.CODE_STATUS) == 1 | codes.BUSY << 4 | 0xF << 8
+    assert regs.read(job.CODE_STATUS) == 1 | codes.BUSY << 4
+    assert regs.read(job.CODE_ALIGN) == 0xF
     regs.write(job.CODE_CTRL, job.CODE_INVALIDATE)
     assert regs.read(job.CODE_VALID) == 0

@@ -276,8 +276,9 @@ class Env:
             if not status & 2:
                 break
         self.table.load(index, code)
-        expected = 1 | self.table.aligned(index) << 8
-        assert status == expected, f"code {index}: CODE_STATUS {status:#x}, expected {expected:#x}"
+        assert status == 1, f"code {index}: CODE_STATUS {status:#x}, expected 0x1"
+        aligned = await self.lite.read(job.CODE_ALIGN)
+        assert aligned == self.table.aligned(index), f"code {index}: CODE_ALIGN {aligned:#x}"
 
     async def setup_rings(self, ring_size=4, cpl_size=4, enable=(0, 1, 2, 3), cpl_enable=True):
         lite = self.lite

@@ -55,7 +55,8 @@ STATUS_HIST_BUSY = 0x2
 # a window read is answered within 16 cycles of its AR handshake
 WINDOW_READ_CYCLES = 16
 
-# CODE_STATUS.ALIGNED, from the interface specification
+# The alignment tests take CODE_ALIGN into bits 11:8 of the status they compare, above
+# CODE_STATUS's own fields, so one value checks both registers
 STATUS_ALIGNED_SHIFT = 8
 # "at most a few hundred cycles" for a commit, taken here as 300
 COMMIT_CYCLE_LIMIT = 300
@@ -477,18 +478,26 @@ async def commit(lite, dut, aligned=False):
 
 
 def plain_status(status):
-    """CODE_STATUS without ALIGNED, which may only be set on a valid code."""
-    aligned = status >> STATUS_ALIGNED_SHIFT & 0xF
-    assert status & 1 or not aligned, f"CODE_STATUS {status:#x}: ALIGNED set on a code that is not valid"
-    return status & ~(0xF << STATUS_ALIGNED_SHIFT)
+    """CODE_STATUS, whose bits above REASON are reserved."""
+    assert status >> 8 == 0, f"CODE_STATUS {status:#x} sets reserved bits"
+    return status
+
+
+async def status_and_align(lite):
+    """CODE_STATUS with CODE_ALIGN in bits 11:8. ALIGNED may only be set on a valid code."""
+    status = plain_status(await lite.read(job.CODE_STATUS))
+    aligned = await lite.read(job.CODE_ALIGN)
+    assert aligned >> 4 == 0, f"CODE_ALIGN {aligned:#x} sets reserved bits"
+    assert status & 1 or not aligned, f"CODE_ALIGN {aligned:#x} on a code that is not valid"
+    return status | aligned << STATUS_ALIGNED_SHIFT
 
 
 async def commit_end(lite, dut, aligned=False):
-    """CODE_STATUS of the selected code once BUSY has cleared, with ALIGNED only when asked for."""
+    """CODE_STATUS of the selected code once BUSY has cleared, with CODE_ALIGN in bits 11:8 when asked for."""
     for _ in range(100):
-        status = await lite.read(job.CODE_STATUS)
+        status = plain_status(await lite.read(job.CODE_STATUS))
         if not status & 2:
-            return status if aligned else plain_status(status)
+            return await status_and_align(lite) if aligned else status
         await ClockCycles(dut.clk, 5)
     raise AssertionError("commit still busy")
 
@@ -1960,7 +1969,7 @@ async def commit_rv_alignment(dut):
 
         # INVALIDATE clears ALIGNED along with VALID
         await lite.write(job.CODE_CTRL, job.CODE_INVALIDATE)
-        status = await lite.read(job.CODE_STATUS)
+        status = await status_and_align(lite)
         assert status & 1 == 0 and status >> STATUS_ALIGNED_SHIFT & 0xF == 0, f"{name}: {status:#x} after INVALIDATE"
         assert code_bus(dut, slot)["k0_aligned"] == 0
 
@@ -1978,7 +1987,7 @@ async def aligned_status_and_id(dut):
     assert job.ID_VALUE == ID_VALUE, f"the model gives ID {job.ID_VALUE:#x}"
     for slot in range(job.CODES):
         await lite.write(job.CODE_SEL, slot)
-        assert await lite.read(job.CODE_STATUS) == 0, f"code {slot}: CODE_STATUS after reset"
+        assert await status_and_align(lite) == 0, f"code {slot}: CODE_STATUS and CODE_ALIGN after reset"
         assert code_bus(dut, slot)["k0_aligned"] == 0
 
     # n288_r23 has k0 of 0, 401, 790 and 1191, so only RV 0 starts on a symbol
@@ -1989,7 +1998,8 @@ async def aligned_status_and_id(dut):
         model = job.Registers()
         model.table.load(slot, code)
         model.write(job.CODE_SEL, slot)
-        assert status == model.read(job.CODE_STATUS), f"{name}: CODE_STATUS {status:#x}"
+        expected_status = model.read(job.CODE_STATUS) | model.read(job.CODE_ALIGN) << STATUS_ALIGNED_SHIFT
+        assert status == expected_status, f"{name}: CODE_STATUS and CODE_ALIGN {status:#x}"
         expected = sum(1 << rv for rv in range(4) if code.k0[rv] % 6 == 0) if code.check() == 0 else 0
         assert status >> STATUS_ALIGNED_SHIFT & 0xF == expected, f"{name}: ALIGNED of {status:#x}"
     assert code_bus(dut, 0)["k0_aligned"] == 0b0001
@@ -2067,8 +2077,7 @@ int main(void) {
          (KL_CODE_CNP_KIND_TEMS * KL_CODE_CNP_KIND) | KL_CODE_CNP_OFFSET_EN | (200u << KL_CODE_CNP_OFFSET_SHIFT),
          KL_CODE_CNP_KIND_EMS, KL_REASON_CHECK_NODE);
   printf("costs %u %u %u %u %u %u\n", KL_OP_COSTS, KL_MAX_COST_E, KL_COST_SYM_BYTES,
-         KL_CODE_STATUS_ALIGNED_MASK, KL_CODE_STATUS_ALIGNED(3) >> KL_CODE_STATUS_ALIGNED_SHIFT,
-         KL_CODE_STATUS_ALIGNED(0));
+         KL_CODE_ALIGN, KL_CODE_ALIGN_MASK, KL_CODE_ALIGN_RV(3));
   return 0;
 }
 """
@@ -2115,8 +2124,7 @@ def test_register_header(tmp_path):
     assert [int(v) for v in lines["cnp"].split()] == [
         job.CODE_CNP, job.Registers.CODE_MASKS[job.CODE_CNP], tems.cnp, 0, codes.CHECK_NODE,
     ]
-    # OP 2 takes E in symbols of 64 cost bytes, and ALIGNED is CODE_STATUS [11:8]
+    # OP 2 takes E in symbols of 64 cost bytes, and CODE_ALIGN holds a bit per RV
     assert [int(v) for v in lines["costs"].split()] == [
-        job.COSTS, ratematch.MAX_COST_E, ratematch.COST_BYTES, 0xF << STATUS_ALIGNED_SHIFT, 0b1000,
-        1 << STATUS_ALIGNED_SHIFT,
+        job.COSTS, ratematch.MAX_COST_E, ratematch.COST_BYTES, job.CODE_ALIGN, 0xF, 0b1000,
     ]
