@@ -67,6 +67,7 @@ class CostBench(base.Bench):
         self.in_flight = deque()
         self.cost_writes = 0
         self.accepted = {}
+        self.hold_responses = False
 
     async def start(self):
         await super().start()
@@ -80,15 +81,23 @@ class CostBench(base.Bench):
 
     async def take_responses(self):
         dut = self.dut
+        waiting = None
         while True:
             await FallingEdge(dut.clk)
-            ready = int(self.rng.random() >= self.stall)
+            valid = int(dut.load_rsp_valid.value)
+            value = int(dut.load_rsp.value) if valid else None
+            if waiting is not None:
+                self.check(valid and value == waiting, f"cycle {self.cycle}: load response changed before it was taken")
+            ready = int(self.rng.random() >= self.stall and not self.hold_responses)
             dut.load_rsp_ready.value = ready
-            if ready and int(dut.load_rsp_valid.value):
+            waiting = value if valid and not ready else None
+            if ready and valid:
                 rsp = base.LOAD_RSP.unpack(int(dut.load_rsp.value))
                 rsp["starts"] = self.take_starts(rsp["ctx"])
-                self.responses.append((rsp, self.ctx_writes, now()))
-                self.ctx_writes = []
+                # a cost response can come while a bit load into another context still writes
+                writes = [write for write in self.ctx_writes if write[0] == rsp["ctx"]]
+                self.ctx_writes = [write for write in self.ctx_writes if write[0] != rsp["ctx"]]
+                self.responses.append((rsp, writes, now()))
 
     async def cost_port(self):
         dut = self.dut
@@ -323,6 +332,50 @@ async def cost_and_bit_loads(dut):
         behind.append(cycle - bench.accepted[job["job"]])
     dut._log.info("bit load cycles alone %s, behind cost loads %s", alone, behind)
     bench.check(behind == alone, f"bit loads took {behind} cycles behind cost loads, {alone} alone")
+    bench.report()
+
+
+@cocotb.test(timeout_time=2_000_000 * CLK_NS, timeout_unit="ns")
+async def cost_and_bit_responses(dut):
+    """Short cost loads finish while a bit load still commits, so both responses wait at once."""
+    rng = random.Random(base.seed() + 24)
+    table = cost_codes()
+    bench = CostBench(dut, rng, table)
+    bench.dma_latency = 3
+    bench.stall = 0.5
+    await bench.start()
+    plan = []
+    for number in range(4):
+        plan.append(base.make_job(bench, number, 3, number, 12 + number, 0, 0, 9216))
+        plan.append(cost_job(bench, 4 + number, COST_CODES[number], number, 1 + number % 2, 1 + number))
+
+    async def feed():
+        for job in plan:
+            await bench.send_load(**job)
+
+    # the first pair's responses are held until both wait, the cost one shown first
+    bench.hold_responses = True
+    cocotb.start_soon(feed())
+    for _ in range(3000):
+        await FallingEdge(dut.clk)
+        if int(dut.u_softbuf.load_rsp_valid.value):
+            break
+    bench.check(int(dut.u_cost.load_rsp_valid.value), "no cost response waited beside the bit response")
+    for _ in range(5):
+        await FallingEdge(dut.clk)
+    bench.hold_responses = False
+    order = []
+    for _ in plan:
+        rsp, writes, _ = await bench.response(limit=60000)
+        job = next(job for job in plan if job["job"] == rsp["job"])
+        order.append(rsp["job"])
+        if job.get("costs"):
+            bench.check(not writes, f"cost job {job['job']}: {len(writes)} LLR context writes")
+            bench.check_cost(job, rsp, base.ST_OK)
+        else:
+            check_bit(bench, job, rsp, writes)
+    dut._log.info("response order %s", order)
+    bench.check(order != [job["job"] for job in plan], "every cost response came after the bit load before it")
     bench.report()
 
 
