@@ -917,8 +917,7 @@ t_n384_r56_ps      17.5, 18.0, 18.5, 19.5
 
 Some frames use "hot" costs, which are the channel's costs times 4 and
 saturated at 255, so that most wrong labels sit near 255 and a repeated
-symbol saturates its sums. Note that the testbench programs codes with its
-own check of CODE_STATUS, which expects the ALIGNED bits of the code.
+symbol saturates its sums.
 
 .. list-table::
    :header-rows: 1
@@ -928,9 +927,9 @@ own check of CODE_STATUS, which expects the ALIGNED bits of the code.
      - Stimulus
      - Checked
    * - QamDecodeTest
-     - ID, then CODE_STATUS of n192_r12, w3_n192_r12, t_n192_r12, n384_r13
+     - ID, then CODE_ALIGN of n192_r12, w3_n192_r12, t_n192_r12, n384_r13
        and n288_r23 (RV 0 aligned, RVs 1 to 3 not), and of an entry before
-       its commit, after it and after INVALIDATE. Two cost frames of each of
+       its commit (after a write of 0xF), after it and after INVALIDATE. Two cost frames of each of
        n192_r12, w3_n192_r12 and t_n192_r12 at ITER 3, one at the second
        Es/N0 point with E below the buffer and one at the fourth with E equal
        to it, a hot n384_r13 frame with E of twice the buffer plus 7 and an
@@ -941,9 +940,9 @@ own check of CODE_STATUS, which expects the ALIGNED bits of the code.
        output's labels with noise-free costs (0 for the sent label, 255 for
        the others), and last the histogram check below.
      - Every record and output equal to the model, and at least one frame
-       needs a second iteration. ID reads 0x4B4C0104. CODE_STATUS reads
-       VALID with ALIGNED set for exactly the RVs whose k0 is a multiple of
-       6, and 0 before the commit and after INVALIDATE. The COMBINE adds
+       needs a second iteration. ID reads 0x4B4C0104. CODE_ALIGN has a bit
+       set for exactly the RVs whose k0 is a multiple of 6, and reads 0
+       before the commit and after INVALIDATE. The COMBINE adds
        onto the NEW as the model gives without the cost job, and SLOT_VALID
        equals the model's. No refused descriptor has any of its input read.
        Every round trip is OK after one iteration with the encoded
@@ -1073,8 +1072,8 @@ check of that case has passed.
        whose input has all arrived and whose output has not started.
      - QamErrorTest
    * - ``code_aligned_partial``
-     - CODE_STATUS of a valid code reads some ALIGNED bits set and some
-       clear, as the test expected.
+     - CODE_ALIGN of a valid code reads some bits set and some clear, as
+       the test expected.
      - QamDecodeTest
    * - ``cost_invalidate_in_use``
      - CODE_STATUS reads BUSY after INVALIDATE of a code that a cost job

@@ -21,7 +21,6 @@ from top_tests import STATUS_HIST_BUSY, TIMEOUT_US, acceptance_frames, non_conve
 from w3_tests import Weight3BaseTest
 
 ID_VALUE = 0x4B4C0104
-ALIGNED_SHIFT = 8
 MAX_COST_E = 1536
 THROUGHPUT_ITERATIONS = 6
 THROUGHPUT_TARGET = 3600
@@ -74,13 +73,6 @@ class QamBaseTest(Weight3BaseTest):
 
     def offset_of(self, code):
         return code.job_offset(self.env.model.cnp_offset)
-
-    async def program(self, index, code):
-        sequence = await ProgramCodeSeq(self.env, index, code).run()
-        expected = 1 | aligned_mask(code) << ALIGNED_SHIFT
-        assert sequence.status == expected, f"{code!r}: CODE_STATUS {sequence.status:#x}, expected {expected:#x}"
-        self.env.model.load_code(index, code)
-        self.code_index[code.name] = index
 
     def cost_descriptor(self, name, data, rv=0, iter_limit=0, slot=None, tag=None):
         code = codes.load(name) if isinstance(name, str) else name
@@ -158,7 +150,7 @@ class QamBaseTest(Weight3BaseTest):
 
 @pyuvm.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
 class QamDecodeTest(QamBaseTest):
-    """ID and ALIGNED, cost frames of the three decoder kinds, a cost job between a NEW and its
+    """ID and CODE_ALIGN, cost frames of the three decoder kinds, a cost job between a NEW and its
     COMBINE, every BAD_DESC case, an encode round trip and the histogram filter."""
 
     def pick_codes(self):
@@ -178,22 +170,25 @@ class QamDecodeTest(QamBaseTest):
         for name in self.code_names:
             code = codes.load(name)
             await self.write(job.CODE_SEL, self.code_index[name])
-            status = await self.read(job.CODE_STATUS)
-            expected = 1 | aligned_mask(code) << ALIGNED_SHIFT
-            assert status == expected, f"CODE_STATUS of {name} reads {status:#x}, expected {expected:#x}"
+            seen = await self.read(job.CODE_ALIGN)
+            assert seen == aligned_mask(code), f"CODE_ALIGN of {name} reads {seen:#x}, expected {aligned_mask(code):#x}"
             if 0 < aligned_mask(code) < 0xF:
                 self.env.cover.hit("code_aligned_partial")
 
-        # nothing is aligned while the entry is not valid
+        # nothing is aligned while the entry is not valid, and the register takes no write
         spare = len(self.code_names)
         await ProgramCodeSeq(self.env, spare, codes.load("n192_r12"), commit=False).run()
-        status = await self.read(job.CODE_STATUS)
-        assert status == 0, f"CODE_STATUS of an uncommitted entry reads {status:#x}"
+        await self.write(job.CODE_ALIGN, 0xF)
+        seen = await self.read(job.CODE_ALIGN)
+        assert seen == 0, f"CODE_ALIGN of an uncommitted entry reads {seen:#x}"
         await self.write(job.CODE_CTRL, job.CODE_COMMIT)
-        assert await wait_not_busy(self) == 1 | 0xF << ALIGNED_SHIFT
+        assert await wait_not_busy(self) == 1, "n192_r12 refused in the spare entry"
+        seen = await self.read(job.CODE_ALIGN)
+        assert seen == 0xF, f"CODE_ALIGN of n192_r12 reads {seen:#x}"
         await self.write(job.CODE_CTRL, job.CODE_INVALIDATE)
-        status = await wait_not_busy(self)
-        assert status == 0, f"CODE_STATUS after INVALIDATE reads {status:#x}"
+        await wait_not_busy(self)
+        seen = await self.read(job.CODE_ALIGN)
+        assert seen == 0, f"CODE_ALIGN after INVALIDATE reads {seen:#x}"
 
     async def frames(self):
         # one failing and one converging frame of each kind, then punctured and shortened symbols
