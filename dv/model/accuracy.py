@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Accuracy of the fixed-point decoder against the floating-point sum-product decoder, EMS and T-EMS."""
+"""Accuracy of the fixed-point decoder against the floating-point sum-product decoder, EMS, T-EMS and 64-QAM costs."""
 
 import argparse
 import math
@@ -18,12 +18,14 @@ import numpy as np  # noqa: E402
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from klmodel import channel, code, decoder, fft_spa, galois_ref  # noqa: E402
+import qam_study  # noqa: E402
 
 REPO = Path(__file__).resolve().parents[2]
 TARGET_FER = 1e-2
 SEED = 1152
 CHUNK = 250
-PARTS = ("release", "w3", "tems")
+PARTS = ("release", "w3", "tems", "qam")
+DEFAULT_PARTS = ("release", "w3", "tems")
 
 # T-EMS comparisons: the T-EMS code, the code of its reference decoder (None for the float one) and
 # the default points of T-EMS and of the reference. t_n192_r12 is n192_r12's matrix, so both
@@ -62,8 +64,11 @@ def frames_of(code_name, ebn0, point, chunk, count):
 
 
 def run(job):
-    part, kind, code_name, ebn0, point, chunk, count, iterations, offset, scale = job
     started = time.time()
+    if job[0] == "qam":
+        return (*qam_study.run(job, SEED), time.time() - started)
+
+    part, kind, code_name, ebn0, point, chunk, count, iterations, offset, scale = job
     this, words, llr = frames_of(code_name, ebn0, point, chunk, count)
     if kind == "float":
         decided, used, weight = fft_spa.decode(this, llr, iterations)
@@ -242,7 +247,8 @@ def main():
     parser.add_argument("--w3-frames", type=int, default=None, help="frames a point on it, default as --frames")
     parser.add_argument("--w3-offsets", default="0,1,2,3")
     parser.add_argument("--w3-ebn0", default="1.25:3.0:0.25", help="points on it for both decoders")
-    parser.add_argument("--parts", default=",".join(PARTS), help=f"parts to run, of {', '.join(PARTS)}")
+    parser.add_argument("--parts", default=",".join(DEFAULT_PARTS),
+                        help=f"parts to run, of {', '.join(PARTS)}, default {','.join(DEFAULT_PARTS)}")
     parser.add_argument("--tems-codes", default=",".join(TEMS_CODES), help="T-EMS codes to compare")
     parser.add_argument("--tems-frames", type=int, default=None, help="frames a point on them, default as --frames")
     parser.add_argument("--tems-offsets", default="1,2,3,4", help="offsets of T-EMS")
@@ -252,6 +258,7 @@ def main():
                         help="T-EMS points of one code, as start:stop:step or a list")
     parser.add_argument("--tems-reference-ebn0", action="append", default=[], metavar="CODE=RANGE",
                         help="points of the reference decoder on one T-EMS code")
+    qam_study.add_arguments(parser)
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--out", default=str(REPO / "build" / "model" / "accuracy"))
     args = parser.parse_args()
@@ -259,6 +266,9 @@ def main():
     if not set(parts) <= set(PARTS):
         parser.error(f"--parts takes {', '.join(PARTS)}")
     release = "release" in parts
+    qam_settings = qam_study.Settings(args, parse_range) if "qam" in parts else None
+    if qam_settings:
+        qam_settings.check(parser)
 
     fixed_points = parse_range(args.ebn0)
     float_points = parse_range(args.float_ebn0) if args.float_ebn0 else fixed_points
@@ -300,6 +310,9 @@ def main():
                     queue(name, "float", ebn0, None, None)
                 for offset in reference_offsets if reference else []:
                     queue(reference, "fixed", ebn0, offset, args.scale)
+
+    if qam_settings:
+        jobs += qam_study.jobs(qam_settings, chunks)
 
     for ebn0 in float_points if release else []:
         for chunk, count in chunks(args.frames):
@@ -362,12 +375,17 @@ def main():
         lines += tems_lines(totals, name, reference, tems_offsets, reference_offsets, points, tems_frames,
                             args.iterations)
 
-    undetected = {kind: sum(entry[3] for key, entry in totals.items() if key[1] == kind) for kind in ("float", "fixed")}
-    lines.append("")
-    lines.append(
-        f"Frame errors with a zero syndrome (a wrong codeword): float {undetected['float']}, "
-        f"fixed {undetected['fixed']} over all codes and offsets."
-    )
+    if qam_settings:
+        lines += qam_study.report(totals, qam_settings, crossing, table_lines, TARGET_FER, args.target_gap)
+
+    if set(parts) - {"qam"}:
+        undetected = {kind: sum(entry[3] for key, entry in totals.items() if key[1] == kind)
+                      for kind in ("float", "fixed")}
+        lines.append("")
+        lines.append(
+            f"Frame errors with a zero syndrome (a wrong codeword): float {undetected['float']}, "
+            f"fixed {undetected['fixed']} over all codes and offsets."
+        )
     lines.append(f"Run time {elapsed:.0f} s on {args.jobs} processes. make accuracy runs this study.")
     spent = ", ".join(f"{part} {seconds:.0f} s" for part, seconds in worker_time.items())
     lines.append(f"Worker time by part: {spent}")
@@ -389,6 +407,10 @@ def main():
             path = out.with_name(f"{out.name}_{name}{'' if code_name == name else '_ems'}.csv")
             write_csv(path, totals, code_name)
             written.append(path)
+    if qam_settings:
+        path = out.with_name(f"{out.name}_qam_{qam_settings.code}.csv")
+        qam_study.write_csv(path, totals, qam_settings)
+        written.append(path)
     print(text)
     print("Written to " + ", ".join(str(path) for path in written))
     return 0

@@ -62,3 +62,31 @@ def test_unknown_part_is_refused():
     )
     assert result.returncode == 2 and "--parts" in result.stderr
 
+
+def test_accuracy_script_qam_part():
+    out = BUILD / "model" / "accuracy_qam_smoke"
+    result = subprocess.run(
+        [sys.executable, str(ROOT / "dv" / "model" / "accuracy.py"), "--parts", "qam", "--qam-frames", "4",
+         "--qam-ebn0", "6.0,9.0", "--qam-float-ebn0", "6.0", "--qam-bits-ebn0", "9.0", "--qam-scales", "2,4",
+         "--qam-offsets", "3", "--qam-bit-offsets", "1,2", "--qam-float-costs", "--iterations", "3", "--jobs", "1",
+         "--out", str(out)],
+        capture_output=True, text=True, timeout=300,
+    )
+    assert result.returncode == 0, result.stderr
+    table = out.with_suffix(".txt").read_text()
+    assert "64-QAM with Gray labels over AWGN: code n192_r12, 4 frames a point, iteration limit 3" in table
+    assert "costs 4 nearest o3" in table and "bits o2" in table and "float costs 2 nearest" in table
+    assert "Code n192_r12" not in table and "T-EMS" not in table
+    rows = out.with_name(out.name + "_qam_n192_r12.csv").read_text().splitlines()
+    # two quantizers at two points, two bit offsets at one point, the float decoder and its two quantized
+    # inputs at one point
+    assert len(rows) == 1 + 2 * 2 + 2 + 1 + 2
+    assert sum(int(row.split(",")[5]) for row in rows[1:]) == 4 * 9
+
+
+def test_qam_rounding_is_checked():
+    result = subprocess.run(
+        [sys.executable, str(ROOT / "dv" / "model" / "accuracy.py"), "--parts", "qam", "--qam-rounding", "odd"],
+        capture_output=True, text=True, timeout=120,
+    )
+    assert result.returncode == 2 and "--qam-rounding" in result.stderr
