@@ -139,7 +139,8 @@ module kl_layer_jobs
       if (slot_load[slot]) begin
         slot_cfg[slot].job <= dec_req.job;
         slot_cfg[slot].ctx <= dec_req.ctx;
-        slot_cfg[slot].costs <= ctx_costs[dec_req.ctx];
+        slot_cfg[slot].costs <= {1'b0, dec_req.ctx} < (CTX_BITS + 1)'(CONTEXTS) ?
+            ctx_costs[dec_req.ctx] : 1'b0;
         slot_cfg[slot].iter_limit <= dec_req.iter_limit;
         slot_cfg[slot].offset <= dec_req.offset;
         slot_cfg[slot].kind <= code.cnp_kind;

@@ -60,6 +60,9 @@ module kl_layer_mem
     output kl_sym_t       [DEC_SLOTS-1:0][LANES-1:0] dec_rd_data
 );
 
+  localparam int unsigned CtxSlots = 1 << CTX_BITS;
+  localparam int unsigned WordSlots = 1 << WORD_BITS;
+
   typedef kl_msg_t [LANES-1:0] lanes_t;
   typedef logic [CTX_WORD_BITS/COST_BITS-1:0][COST_BITS-1:0] word_costs_t;
 
@@ -115,6 +118,8 @@ module kl_layer_mem
   // context tags and written flags
   logic [CONTEXTS-1:0] costs_q;
   logic [CONTEXTS-1:0][LANES-1:0][VN_WORDS-1:0] written_q;
+  logic [CtxSlots-1:0] costs_pad;
+  logic [CtxSlots-1:0][LANES-1:0][WordSlots-1:0] written_pad;
 
   // cost load
   cost_state_e cost_state_q;
@@ -165,24 +170,46 @@ module kl_layer_mem
       costs_q   <= '0;
       written_q <= '0;
     end else begin
-      if (ctx_start.valid) begin
-        costs_q[ctx_start.ctx] <= ctx_start.costs;
-        if (ctx_start.costs) written_q[ctx_start.ctx] <= '0;
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (ctx_start.valid && ctx_start.ctx == CTX_BITS'(ctx)) begin
+          costs_q[ctx] <= ctx_start.costs;
+          if (ctx_start.costs) written_q[ctx] <= '0;
+        end
+        for (int bank = 0; bank < LANES; bank++) begin
+          for (int word = 0; word < VN_WORDS; word++) begin
+            if (cost_accept && cost_wr.ctx == CTX_BITS'(ctx) && cost_wr.lane == BEAT_BITS'(bank) &&
+                cost_word == WORD_BITS'(word)) begin
+              written_q[ctx][bank][word] <= 1'b1;
+            end
+          end
+        end
       end
-      if (cost_accept) written_q[cost_wr.ctx][cost_wr.lane][cost_word] <= 1'b1;
     end
   end
 
   assign ctx_costs = costs_q;
 
+  // The tags and flags are read through copies padded with zeros to powers of two, so
+  // that no index can pass their end.
+  always_comb begin
+    costs_pad   = '0;
+    written_pad = '0;
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      costs_pad[ctx] = costs_q[ctx];
+      for (int bank = 0; bank < LANES; bank++) begin
+        written_pad[ctx][bank] = WordSlots'(written_q[ctx][bank]);
+      end
+    end
+  end
+
   // A bit-LLR word is never zeroed, because its context's flags are left as they were
   always_ff @(posedge clk) begin
     for (int bank = 0; bank < LANES; bank++) begin
       if (fe_llr_en) begin
-        fe_zero_q[bank] <= costs_q[fe_llr_ctx] && !written_q[fe_llr_ctx][bank][fe_llr_addr[bank]];
+        fe_zero_q[bank] <= costs_pad[fe_llr_ctx] && !written_pad[fe_llr_ctx][bank][fe_llr_addr[bank]];
       end
       if (be_llr_en) begin
-        be_zero_q[bank] <= costs_q[be_llr_ctx] && !written_q[be_llr_ctx][bank][be_llr_addr[bank]];
+        be_zero_q[bank] <= costs_pad[be_llr_ctx] && !written_pad[be_llr_ctx][bank][be_llr_addr[bank]];
       end
     end
   end
@@ -191,7 +218,7 @@ module kl_layer_mem
   // A VN written before in this load is read, summed and written back, which takes four
   // cycles against two for its first write.
   assign cost_word = kl_pack_word(cost_wr.col, PASS_BITS'(cost_wr.word));
-  assign cost_seen = written_q[cost_wr.ctx][cost_wr.lane][cost_word];
+  assign cost_seen = written_pad[cost_wr.ctx][cost_wr.lane][cost_word];
   assign cost_wr_ready = cost_state_q == COST_IDLE || cost_state_q == COST_WRITE_HIGH;
   assign cost_wr_idle = cost_state_q == COST_IDLE;
   assign cost_accept = cost_wr_valid && cost_wr_ready;
@@ -210,7 +237,11 @@ module kl_layer_mem
           cost_sel_q   <= '0;
           if (cost_accept) begin
             cost_state_q <= cost_seen ? COST_READ_LOW : COST_WRITE_LOW;
-            cost_sel_q[cost_wr.ctx][cost_wr.lane] <= 1'b1;
+            for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+              for (int bank = 0; bank < LANES; bank++) begin
+                cost_sel_q[ctx][bank] <= cost_wr.ctx == CTX_BITS'(ctx) && cost_wr.lane == BEAT_BITS'(bank);
+              end
+            end
           end
         end
       endcase
@@ -393,8 +424,8 @@ module kl_layer_mem
   else $error("kl_layer_mem: intrinsic context number past the last context");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!fe_llr_en || fe_llr_costs == costs_q[fe_llr_ctx]) &&
-      (!be_llr_en || be_llr_costs == costs_q[be_llr_ctx]))
+      (!fe_llr_en || fe_llr_costs == costs_pad[fe_llr_ctx]) &&
+      (!be_llr_en || be_llr_costs == costs_pad[be_llr_ctx]))
   else $error("kl_layer_mem: read of a context in the other kind than its load tagged it");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -418,7 +449,7 @@ module kl_layer_mem
   else $error("kl_layer_mem: load of context %0d started under a cost write", ctx_start.ctx);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      cost_wr_valid |-> costs_q[cost_wr.ctx] && {1'b0, cost_wr.col} < (COL_BITS + 1)'(MAX_NB))
+      cost_wr_valid |-> costs_pad[cost_wr.ctx] && {1'b0, cost_wr.col} < (COL_BITS + 1)'(MAX_NB))
   else
     $error("kl_layer_mem: cost write to context %0d, which is not tagged for costs", cost_wr.ctx);
 
