@@ -1,4 +1,7 @@
 # Codes with column weight 3 on the decoder core, bit for bit against the model
+import re
+from pathlib import Path
+
 import cocotb
 import numpy as np
 import pytest
@@ -147,12 +150,33 @@ async def w3_abort_mid_decode(dut):
 
 
 # builds
+# The tests run in three parts side by side, because one run of all of them on Verilator
+# came close to its time limit on a loaded machine.
+PARTS = {
+    "sweep": ["w3_noise_sweep"],
+    "interleave": ["w2_w3_interleave", "mixed_lone_frames", "w3_noise_free"],
+    "rest": ["w3_convergence_spread", "w3_row_weight_12_then_3", "c1_alone_and_interleaved", "w3_abort_mid_decode"],
+}
+
+
+def part_cases(part):
+    """The part's tests, after checking that the parts together hold every test of the file once."""
+    defined = re.findall(r"^async def (\w+)\(dut\)", Path(__file__).read_text(), re.MULTILINE)
+    listed = [name for names in PARTS.values() for name in names]
+    assert sorted(listed) == sorted(defined), f"parts {sorted(listed)} against tests {sorted(defined)}"
+    return PARTS[part]
+
+
 @pytest.mark.unit
 @pytest.mark.slow
-def test_kl_decoder_w3():
-    run("w3", module="test_kl_decoder_w3")
+@pytest.mark.parametrize("part", list(PARTS))
+def test_kl_decoder_w3(part):
+    run(f"w3_{part}", module="test_kl_decoder_w3", testcase=part_cases(part))
 
 
+# the name of a parametrized test does not end in _verilator, so the marker is set here
 @pytest.mark.unit
-def test_kl_decoder_w3_verilator():
-    run("w3_verilator", sim="verilator", module="test_kl_decoder_w3")
+@pytest.mark.verilator
+@pytest.mark.parametrize("part", list(PARTS))
+def test_kl_decoder_w3_verilator(part):
+    run(f"w3_verilator_{part}", sim="verilator", module="test_kl_decoder_w3", testcase=part_cases(part))
