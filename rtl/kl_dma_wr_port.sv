@@ -36,7 +36,9 @@ module kl_dma_wr_port
 );
 
   localparam int unsigned MaxBurst = Cfg.axi_max_burst;
-  localparam int unsigned LenBits = DMA_LEN_BITS;
+  // Writes are records and output buffers of a few KB at most, so the port keeps 16-bit
+  // lengths. Only cost fetches on the read side need the request's 17th bit.
+  localparam int unsigned LenBits = 16;
   localparam int unsigned CountBits = LenBits - OffsetBits + 1;
   localparam int unsigned BufDepth = 2 * MaxBurst;
   localparam int unsigned BufBits = $clog2(BufDepth);
@@ -124,14 +126,16 @@ module kl_dma_wr_port
   // request intake
   logic req_fire;
   logic [OffsetBits-1:0] req_offset;
+  logic [LenBits-1:0] req_len;
   logic [LenBits:0] req_span;
   logic [LenBits:0] req_padded;
 
   assign req_ready = !fill_active_q && !plan_full;
   assign req_fire = req_valid && req_ready;
   assign req_offset = req.addr[OffsetBits-1:0];
-  assign req_span = (LenBits + 1)'(req_offset) + (LenBits + 1)'(req.len) + (LenBits + 1)'(Bytes - 1);
-  assign req_padded = (LenBits + 1)'(req.len) + (LenBits + 1)'(Bytes - 1);
+  assign req_len = req.len[LenBits-1:0];
+  assign req_span = (LenBits + 1)'(req_offset) + (LenBits + 1)'(req_len) + (LenBits + 1)'(Bytes - 1);
+  assign req_padded = (LenBits + 1)'(req_len) + (LenBits + 1)'(Bytes - 1);
 
   always_comb begin
     plan_new.addr  = req.addr[AddrBits-1:OffsetBits];
@@ -318,8 +322,9 @@ module kl_dma_wr_port
       == fill_out_beats_q - 1'b1))
   else $error("kl_dma_wr_port: last flag on beat %0d of %0d", fill_count_q, fill_out_beats_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n) req_fire |-> req.len != '0)
-  else $error("kl_dma_wr_port: request for 0 bytes");
+  assert property (@(posedge clk) disable iff (!rst_n) req_fire |-> req.len != '0 &&
+      req.len >> LenBits == '0)
+  else $error("kl_dma_wr_port: request for 0 bytes or past the port's length");
 
   assert property (@(posedge clk) disable iff (!rst_n) buf_rd_en |-> level_q != '0)
   else $error("kl_dma_wr_port: buffer read while empty");
