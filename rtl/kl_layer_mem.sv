@@ -103,8 +103,10 @@ module kl_layer_mem
   logic unused_index;
   logic [CTX_BITS-1:0] fe_llr_ctx_q;
   logic [CTX_BITS-1:0] be_llr_ctx_q;
-  logic [LANES-1:0] fe_zero_q;
-  logic [LANES-1:0] be_zero_q;
+  kl_bank_addr_t fe_llr_addr_q;
+  kl_bank_addr_t be_llr_addr_q;
+  logic [LANES-1:0] fe_zero;
+  logic [LANES-1:0] be_zero;
   kl_half_t fe_msg_half_q;
   kl_half_t fe_msg_half2_q;
   kl_half_t be_msg_half_q;
@@ -154,8 +156,14 @@ module kl_layer_mem
   assign unused_index = ^{ctx_wr_rotation, ctx_wr_shorten};
 
   always_ff @(posedge clk) begin
-    if (fe_llr_en) fe_llr_ctx_q <= fe_llr_ctx;
-    if (be_llr_en) be_llr_ctx_q <= be_llr_ctx;
+    if (fe_llr_en) begin
+      fe_llr_ctx_q  <= fe_llr_ctx;
+      fe_llr_addr_q <= fe_llr_addr;
+    end
+    if (be_llr_en) begin
+      be_llr_ctx_q  <= be_llr_ctx;
+      be_llr_addr_q <= be_llr_addr;
+    end
     if (fe_msg_en) fe_msg_half_q <= fe_msg_half;
     if (fe_msg_en2) fe_msg_half2_q <= fe_msg_half2;
     if (be_msg_en) be_msg_half_q <= be_msg_half;
@@ -202,16 +210,14 @@ module kl_layer_mem
     end
   end
 
-  // A bit-LLR word is never zeroed, because its context's flags are left as they were
-  always_ff @(posedge clk) begin
-    for (int bank = 0; bank < LANES; bank++) begin
-      if (fe_llr_en) begin
-        fe_zero_q[bank] <= costs_pad[fe_llr_ctx] && !written_pad[fe_llr_ctx][bank][fe_llr_addr[bank]];
-      end
-      if (be_llr_en) begin
-        be_zero_q[bank] <= costs_pad[be_llr_ctx] && !written_pad[be_llr_ctx][bank][be_llr_addr[bank]];
-      end
-    end
+  // A bit-LLR word is never zeroed, because its context's flags are left as they were.
+  // The flags are looked up beside the RAM access, from the registered read, to keep the
+  // read ports' fan-out off the RAM address path.
+  for (genvar bank = 0; bank < LANES; bank++) begin : g_zero
+    assign fe_zero[bank] = costs_pad[fe_llr_ctx_q] &&
+        !written_pad[fe_llr_ctx_q][bank][fe_llr_addr_q[bank]];
+    assign be_zero[bank] = costs_pad[be_llr_ctx_q] &&
+        !written_pad[be_llr_ctx_q][bank][be_llr_addr_q[bank]];
   end
 
   // cost load
@@ -273,7 +279,21 @@ module kl_layer_mem
 
   // intrinsic contexts
   // A context write takes the port from a read, because only a dropped pass can still
-  // read a context that is being loaded.
+  // read a context that is being loaded. The front end and the writeback never read in
+  // the same cycle, so every context takes its read address from the one that reads,
+  // which keeps the context numbers off the RAM address path.
+  logic [LANES-1:0][WORD_BITS:0] read_addr;
+  logic [WORD_BITS:0] cost_addr;
+
+  for (genvar bank = 0; bank < LANES; bank++) begin : g_read_addr
+    assign read_addr[bank] = fe_llr_en ? {fe_llr_addr[bank], fe_llr_high} :
+        {be_llr_addr[bank], be_llr_high};
+  end
+
+  assign cost_addr = {
+    cost_word_q, cost_state_q == COST_READ_HIGH || cost_state_q == COST_WRITE_HIGH
+  };
+
   for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_ctx
     logic write;
     logic fe_hit;
@@ -295,11 +315,8 @@ module kl_layer_mem
           (cost_state_q == COST_WRITE_LOW || cost_state_q == COST_WRITE_HIGH);
 
       always_comb begin
-        addr = {be_llr_addr[bank], be_llr_high};
-        if (fe_hit) addr = {fe_llr_addr[bank], fe_llr_high};
-        if (cost_hit) begin
-          addr = {cost_word_q, cost_state_q == COST_READ_HIGH || cost_state_q == COST_WRITE_HIGH};
-        end
+        addr = read_addr[bank];
+        if (cost_hit) addr = cost_addr;
         if (write) addr = {ctx_wr_addr[bank], 1'b0};
       end
 
@@ -329,8 +346,8 @@ module kl_layer_mem
 
     assign fe_word = {1'b0, fe_llr_ctx_q} < (CTX_BITS + 1)'(CONTEXTS) ? llr_rdata[fe_llr_ctx_q][bank] : '0;
     assign be_word = {1'b0, be_llr_ctx_q} < (CTX_BITS + 1)'(CONTEXTS) ? llr_rdata[be_llr_ctx_q][bank] : '0;
-    assign fe_llr_data[bank] = fe_zero_q[bank] ? '0 : fe_word;
-    assign be_llr_data[bank] = be_zero_q[bank] ? '0 : be_word;
+    assign fe_llr_data[bank] = fe_zero[bank] ? '0 : fe_word;
+    assign be_llr_data[bank] = be_zero[bank] ? '0 : be_word;
   end
 
   // messages, halves A, B and C
@@ -414,6 +431,9 @@ module kl_layer_mem
   assert property (@(posedge clk) disable iff (!rst_n)
       !(fe_llr_en && be_llr_en && fe_llr_ctx == be_llr_ctx))
   else $error("kl_layer_mem: two reads of intrinsic context %0d in one cycle", fe_llr_ctx);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(fe_llr_en && be_llr_en))
+  else $error("kl_layer_mem: front end and writeback read intrinsic contexts in one cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       (!fe_llr_en || {1'b0, fe_llr_ctx} < (CTX_BITS + 1)'(CONTEXTS)) &&
