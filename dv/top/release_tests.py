@@ -263,7 +263,7 @@ class AbortRaceTest(ReleaseTest):
 
         def bad_descriptor():
             desc, canary = self.clean_decode(slot=3)
-            desc.op = 2
+            desc.op = 3
             return desc, canary
 
         await self.sweep("bad_desc", bad_descriptor, ("bad",))
@@ -816,7 +816,10 @@ class MixedTrafficTest(ReleaseTest):
             desc, canary = self.clean_decode(slot=0)
             choice = int(rng.integers(4))
             if choice == 0:
-                desc.op = int(rng.integers(2, 4))
+                # OP 2 is a symbol-cost decode, so the draw of the earlier releases stays and
+                # every bad OP is 3
+                rng.integers(2, 4)
+                desc.op = 3
             elif choice == 1:
                 desc.iter_limit = int(rng.integers(31, 32))
             elif choice == 2:

@@ -24,7 +24,7 @@ THROUGHPUT_ITERATIONS = 6
 
 # weight-3 registers, and addresses still undefined
 WEIGHT_3_MAP = {"CODE_COUNT": 0x05C, "CODE_ENTRY_HIGH": 0x300}
-UNDEFINED = (0x064, 0x0FC, 0x1C0, 0x1FC, 0x2FC, 0x360, 0x7FC)
+UNDEFINED = (0x068, 0x0FC, 0x1C0, 0x1FC, 0x2FC, 0x360, 0x7FC)
 
 # Eb/N0 points by code, from the first frame errors to nearly none
 EBN0_POINTS = {

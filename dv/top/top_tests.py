@@ -792,7 +792,7 @@ class BadDescriptorTest(KlBaseTest):
         code = codes.load("n192_r12")
         good = [self.noisy_decode("n192_r12", CLEAN_EBN0, slot=number) for number in range(3)]
         bad = []
-        for fields in (dict(op=2), dict(op=3), dict(iter_limit=31), dict(e_bits=0), dict(e_bits=9217), dict(code=7)):
+        for fields in (dict(op=2, combine=1), dict(op=3), dict(iter_limit=31), dict(e_bits=0), dict(e_bits=9217), dict(code=7)):
             desc, canary = self.noisy_decode("n192_r12", CLEAN_EBN0, slot=15)
             for name, value in fields.items():
                 setattr(desc, name, value)
@@ -921,7 +921,7 @@ class QueueCornerTest(KlBaseTest):
         env = self.env
 
         # five records that need no data, against a 4-entry completion ring that nobody drains
-        bad = [self.bad_descriptor(op=2), self.bad_descriptor(iter_limit=31), self.bad_descriptor(e_bits=0),
+        bad = [self.bad_descriptor(op=3), self.bad_descriptor(iter_limit=31), self.bad_descriptor(e_bits=0),
                self.bad_descriptor(code=7), self.bad_descriptor(op=job.ENCODE, code=9)]
         await self.post(0, bad)
         await ClockCycles(env.dut.clk, 600)

@@ -47,7 +47,7 @@ COUNT_MASK = 0x7F
 TABLE_ENTRIES = 72
 # registers whose write starts or stops something, left out of the read-back sweep
 SIDE_EFFECTS = ("CODE_CTRL", "ABORT", "FLUSH", "SLOT_INVALIDATE", "RING_CTRL", "CPL_CTRL")
-UNDEFINED = (0x064, 0x0FC, 0x1C0, 0x1FC, 0x2FC, 0x360, 0x7FC)
+UNDEFINED = (0x068, 0x0FC, 0x1C0, 0x1FC, 0x2FC, 0x360, 0x7FC)
 TABLE_CLEAR_CYCLES = 1152
 CLEAR_WORD = 0x2A15_0C03
 
