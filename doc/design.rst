@@ -1123,8 +1123,9 @@ Latency and pace
 The first pair of edge k leaves at ``kl_tems_out_start(dc, k) = 16 dc + 91 +
 16 k``, so tems_out_delay is 91. It is the table's two write cycles, the 66
 cycles of the scan and the copy, and 23 cycles from the first read of an edge
-to its first pair (shift, fetch, price, two sort stages, 16 merges and the
-stream register). The last pair of a row leaves at ``32 dc + 90``.
+to its first pair (shift, fetch and price, two sort stages, 16 merges, and
+the merge's output register and the stream register, as ``OUT_STAGES`` sums
+them). The last pair of a row leaves at ``32 dc + 90``.
 
 =======  =================  ================
 Weight   First output beat  Last output beat
