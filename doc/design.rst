@@ -650,9 +650,12 @@ frame leaves, and every pass of the slot reads its context in that kind. The
 tag is bit LLRs after reset.
 
 Each context has a RAM of its own in every bank, 48 words of 256 bits behind
-kl_ram_sp, which the macro build maps to one fakeram7_64x256. That makes 48
-RAMs and 589,824 bits, where the three LLR contexts of the earlier releases
-held 55,296 bits of flops. A VN keeps its 64 costs in two words, labels 0 to
+kl_ram_sp. That makes 48 RAMs and 589,824 bits, where the three LLR contexts of
+the earlier releases held 55,296 bits of flops. The plan had one
+fakeram7_64x256 for each, but the RAM wrapper picks the shape of least area,
+which for 48 by 256 is ten fakeram7_64x28 tiles side by side (877.8 against
+1,556.1 um2), so the macro build has 480 context tiles and kl_layer_mem 912
+macros in all. A VN keeps its 64 costs in two words, labels 0 to
 31 in word 0 and labels 32 to 63 in word 1. A bit-LLR VN uses bits 47:0 of its
 word 0, and the bit load writes that word with the other bits at 0, in the
 same cycles as before.

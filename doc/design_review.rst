@@ -724,9 +724,9 @@ symbols.
        stale LLRs. A cost job's fetch that overlaps the last commit does the
        same.
      - High
-     - Each context has a RAM of its own in every bank (one 64 x 256 macro a
-       context and bank, 48 in all), so the loading context sees only the
-       load and bit-LLR loads keep their cycles.
+     - Each context has a RAM of its own in every bank (48 RAMs of 48 words
+       by 256 bits), so the loading context sees only the load and bit-LLR
+       loads keep their cycles.
      - Top-level ``QamInterleaveTest`` (``make test-slow``), cost and bit jobs
        back to back at a 200-cycle read latency with loads overlapping both
        decoder slots, in both orders and in an alternating stream, and
