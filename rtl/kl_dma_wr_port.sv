@@ -133,7 +133,7 @@ module kl_dma_wr_port
   assign req_ready = !fill_active_q && !plan_full;
   assign req_fire = req_valid && req_ready;
   assign req_offset = req.addr[OffsetBits-1:0];
-  assign req_len = req.len[LenBits-1:0];
+  assign req_len = LenBits'(req.len);
   assign req_span = (LenBits + 1)'(req_offset) + (LenBits + 1)'(req_len) + (LenBits + 1)'(Bytes - 1);
   assign req_padded = (LenBits + 1)'(req_len) + (LenBits + 1)'(Bytes - 1);
 
