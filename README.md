@@ -8,7 +8,8 @@ data over a 128-bit AXI4 manager. It also counts, per code, how many decodes
 converged after each iteration count and how many failed. Its codes may mix
 information columns of weight 2 and 3, and each code chooses its check node:
 EMS for rows of weight 3 to 12, or trellis-EMS (T-EMS) for rows of weight 3 to
-24. Software programs it over AXI4-Lite.
+24. Besides bit LLRs, it decodes from the 64 costs of each received symbol
+that a 64-QAM demapper gives. Software programs it over AXI4-Lite.
 
 ```
             AXI4-Lite                                   AXI4 manager (128 bit)
@@ -29,17 +30,19 @@ EMS for rows of weight 3 to 12, or trellis-EMS (T-EMS) for rows of weight 3 to
 
 ## Release
 
-This is release 1.0 of Klatovy-LDPC with the first three items of the
+This is release 1.0 of Klatovy-LDPC with the first four items of the
 requirements' later work: the on-chip histograms of iterations and failures,
-codes with column weight 3, and the trellis-EMS check node for rows of weight
-up to 24 (register ID minor version 3). Every code of the earlier releases
-decodes and encodes as before, to the bit and at the same cycle counts. The
-T-EMS check node is in the RTL, wired into the top and tested there against
-the model. Its extra column shares one pricing datapath between two etas, so
-32 pricing lanes serve the 63 etas. The whole top meets 450 MHz synthesized
-at the slow corner, and 18 of its 23 units are laid out again on this RTL.
-The open points, among them the five units not laid out and the gate-level
-decode that was not run, are listed under Known issues.
+codes with column weight 3, the trellis-EMS check node for rows of weight up
+to 24, and decoding from the symbol costs of a 64-QAM demapper (descriptor
+OP 2, register ID minor version 4). Every code of the earlier releases, and
+every bit-LLR job, decodes and encodes as before, to the bit and at the same
+cycle counts. Symbol-cost decoding is in the RTL, wired into the top and
+tested there against the model, including 100 acceptance frames over four
+codes. Its accuracy misses the requirements' 0.25 dB figure against the
+float reference by 0.13 dB. The whole top synthesized at the slow corner
+misses 450 MHz by 23.4 ps in two units that this change left as they were,
+and the units changed for symbol costs are not laid out again yet. These and
+the other open points are listed under Known issues.
 
 ## Features
 
@@ -63,6 +66,7 @@ Each feature is shown by the tests named beside it. Unit tests are in
 | Reset from any random start state, on both simulators | top `RandomStartTest` (seeds 2 to 5), `HistResetTest` |
 | Histograms of decode outcomes per code (bins 1 to 30 for OK by iteration count, bin 31 for DECODE_FAIL), ENABLE, a filter on first transmissions or combined decodes, HIST_CLEAR, read-and-clear, saturating 32-bit counters, zero after reset | kl_hist unit tests and proof `kl_hist_count`, top `HistRegisterTest`, `HistTrafficTest`, `HistControlTest`, `HistClearRaceTest`, `HistReadClearTest`, `HistResetTest`, `HistBackToBackTest`, `HistEventQueueTest`, `HistReadErrorTest` |
 | Codes whose information columns have weight 2 or 3, mixed in one code, up to 72 base entries (CODE_COUNT, entries 48 to 71 at 0x300), with a refusal reason for each bad column; decoded with three message halves and encoded bit-exactly with the model | kl_regs `weight3_commit_and_links`, `weight3_refusals`, `weight3_entry_windows`, kl_vnu weight-3 tests, kl_decoder `test_kl_decoder_w3.py` (in `make test-slow`), kl_enc `mixed_codes_random_stalls`, proofs `kl_layer_sched`, `kl_layer_sched_w3`, top `Weight3DecodeSweepTest`, `Weight3EncodeTest`, `Weight3InterleaveTest`, `Weight3SyndromeGuardTest`, `Weight3HarqAbortTest`, `Weight3RegisterTest`, `Weight3CodeRewriteTest`, `Weight3InvalidateDuringLoadTest`, `Weight3AcceptanceTest` (100 frames) |
+| Decoding from symbol costs (OP 2): 64 cost bytes per received symbol at any alignment, E of 1 to 1,536 symbols, RVs whose k0 is a multiple of 6 (CODE_ALIGN), wrap with saturating repeats, unsent and punctured symbols at zero cost, three intrinsic contexts that each hold bit LLRs or symbol costs, no HARQ slot, 17-bit DMA request lengths | model `test_costs.py`, `test_qam.py` (against a straightforward loop and galois), kl_regs `commit_rv_alignment`, `aligned_status_and_id`, kl_jobq `cost_descriptor_checks`, `cost_job_ignores_slot`, `cost_traffic`, `cost_abort_in_each_state`, kl_dma `long_reads`, kl_ratematch `test_kl_ratematch_cost.py`, kl_intrinsic `cost_pass_through`, kl_decoder `test_kl_decoder_costs.py` (`cost_load_corners`, `cost_code_kinds`, `bits_and_costs_interleaved`), top `QamDecodeTest`, `QamErrorTest`, and in `make test-slow` `QamDecodeSweepTest`, `QamLongJobTest`, `QamInterleaveTest`, `QamEncodeTest`, `QamAcceptanceTest` (100 frames in 7 shards), `QamThroughputTest` |
 | Trellis-EMS check node chosen per code (CODE_CNP.KIND), for rows of weight 3 to 24, with three minima per deviation and the extra column's Q and R, one T-EMS engine beside the EMS processor in each of the 16 CNP lanes, both kinds sharing the CNP's ports and interleaving in the two decoder slots; an optional offset per code (CODE_CNP.OFFSET) in place of CNP_OFFSET; refusal CHECK_NODE for an EMS code with a row above 12 | model `test_tems.py` (against a brute-force reference), kl_cnp `test_kl_cnp_tems.py` (every weight 3 to 24, back to back, the review's flat-input case, EMS and T-EMS mixed, reset), kl_decoder `test_kl_decoder_tems.py` (its `tems_beside_ems` case also with the scheduler's hazard checks bound in), kl_regs `code_cnp_register`, `code_cnp_lock`, `check_node_refusals`, kl_jobq `per_code_offset`, kl_enc `tems_case_codes`, kl_cnp `tied_pair_paths` (equal-cost pairs, so the tie rule decides each path), proofs `kl_tems_min`, `kl_tems_sched`, `kl_tems_cnp_rsv`, `kl_tems_cnp_out`, `kl_cnp_mix_out` and `kl_cnp_mix_sets` (EMS and T-EMS rows mixed), `kl_layer_sched_tems`, top `TemsRegisterTest`, `TemsDecodeSweepTest`, `TemsInterleaveTest`, `TemsOffsetTest`, and in `make test-slow` `TemsResetTest`, `TemsEncodeTest`, `TemsHarqAbortTest`, `TemsAcceptanceTest` (100 frames in 11 shards), `TemsThroughputTest` (four streams) |
 
 The design is described in `doc/design.rst`, the ports, registers and memory
@@ -164,12 +168,16 @@ The tools that run each step and their versions are listed in
 
 ## Measured results
 
-Each figure was measured by the make target named beside it, on the RTL of
-this release unless the row says otherwise. The decoder core rows and some
-top-level rows were measured before the last change of the simulation checks
-(Known issues), which leaves the logic as it was, and the whole top
-synthesized again after it gave the same netlist figures. The targets are the
-requirements' figures.
+Each figure was measured by the make target named beside it. Rows whose
+result starts with "Symbol costs:" or "This RTL:" were measured on the RTL of
+this release, the one with symbol-cost decoding. The other rows were measured
+on the trellis-EMS release's RTL (some of its decoder core and top-level rows
+before its last change of the simulation checks, which left the logic as it
+was) and were not measured again on this one, which changed the decoder's
+intrinsic contexts, the rate matcher, the job queue, the registers and the
+DMA's request length but no logic of the datapath, the check nodes or the
+schedule. The targets are the requirements' figures, carried over to symbol
+costs by the plan.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -181,16 +189,21 @@ requirements' figures.
 | T-EMS row period and output time | one row every 16 dc cycles for dc = 12 to 24 | one every 16 dc cycles for every dc from 5 to 24, every 68 cycles for dc = 3 and 4, first output 16 dc + 91 cycles after the row's first input | `make test` (kl_cnp `test_kl_cnp_tems`, `back_to_back`) |
 | CNP input rate for rows of weight 12 | one row every 192 cycles | one every 192 cycles | `make test` (kl_cnp `test_kl_cnp_weight12_every_192`) |
 | Top level, n192_r12 at 6 iterations, back-to-back stream, 200-cycle memory read latency, load and unload overlapped | 3,600 cycles per frame | 2,383.8 cycles per frame (about 109 Mb/s at 450 MHz), measured from the completion at a quarter of the stream to the one at three quarters. The release-1.0 figure of 2,266 came from a window with an odd number of gaps, which the two decoder slots' paired completions made low | `make test-slow` (top-level `ThroughputTest`) |
+| Top level, n192_r12 at 6 iterations, back-to-back stream, 200-cycle memory read latency, load and unload overlapped, measured again | 3,600 cycles per frame | This RTL: 2,383.8 cycles per frame, the same as before | `make test-slow` (top-level `ThroughputTest`) |
+| Top level, the same stream decoded from symbol costs (E = 192 symbols, 768 bus beats a frame) | 3,600 cycles per frame | Symbol costs: 2,383.8 cycles per frame, so the load of about 1,300 cycles is hidden behind decoding | `make test-slow` (top-level `QamThroughputTest`) |
 | Top level, the same stream of w3_n192_r12 and of w3_c1 | none given | 2,959.8 and 7,896.4 cycles per frame (CNP input floors 2,880 and 6,336) | `make test-slow` (top-level `Weight3ThroughputTest`) |
 | Top level, T-EMS streams at 6 iterations, 200-cycle read latency | none given | t_n384_r56_w3 8,263.6, t_n384_rw22 8,390.2 and t_n192_r12 3,080.2 cycles per frame, n192_r12 and t_n384_r56_w3 alternating 7,167.8 per frame (about 14,300 per pair) | `make test-slow` (top-level `TemsThroughputTest`) |
 | Encoder, request to last codeword beat | none given | 84 cycles for w3_n192_r12, 147 for w3_c1 (66 entries), against 129 for the 48-entry n384_r56 | `make test` (kl_enc `encode_cycles`) |
 | Acceptance, 200 frames across the four test codes and four Eb/N0 points each | output bits, iteration counts and syndrome weights equal to the model's | all 200 equal (94 OK, 106 DECODE_FAIL) on the final RTL, in nine shards that ran side by side in 48 minutes; the mixed traffic run (301 jobs) and the long histogram traffic run (123 jobs) equal on the final RTL | `make test-slow` (top-level `AcceptanceTest`, `MixedTrafficLongTest`, `HistTrafficLongTest`) |
 | Acceptance of weight-3 codes, 100 frames over w3_n192_r12 and w3_c1 at several Eb/N0 points | output bits, iteration counts and syndrome weights equal to the model's | all 100 equal (39 OK, 61 DECODE_FAIL), in five shards, on the final RTL | `make test-slow` (top-level `Weight3AcceptanceTest`) |
+| Acceptance of symbol-cost decoding, 100 frames over n192_r12, n384_r13, a weight-3 and a T-EMS code on 64-QAM AWGN at several Es/N0 points | output bits, iteration counts and syndrome weights equal to the model's | Symbol costs: all 100 equal (69 OK, 31 DECODE_FAIL), in 7 shards that ran side by side | `make test-slow` (top-level `QamAcceptanceTest`) |
 | Acceptance of T-EMS codes, 100 frames over the T-EMS test codes at several Eb/N0 points | output bits, iteration counts and syndrome weights equal to the model's | all 100 equal (43 OK, 57 DECODE_FAIL), in 11 shards that ran side by side in 33 minutes, on the RTL before the last change of the simulation checks | `make test-slow` (top-level `TemsAcceptanceTest`) |
 | Fixed-point model against the float FFT-domain sum-product, n192_r12, FER 1e-2, 2,000 frames a point, 30 iterations | within 0.25 dB | 0.148 dB (1.898 against 1.750 dB, offset 3), from a run before the weight-3 change, whose model gives release-1.0 codes the same decisions (model test of the recorded release-1.0 results) | `make accuracy` |
 | The same gap on w3_n192_r12, 2,000 frames a point, 30 iterations | none given | 0.614 dB at offset 3 (2.357 against 1.743 dB), 0.292 dB at offset 1, 0.378 dB at offset 2 | `make accuracy ACCURACY_ARGS="--frames 1 --ebn0 2.0 --offsets 3 --w3-frames 2000 --w3-ebn0 1.5:2.75:0.25 --w3-offsets 1,2,3"` (the release code cut to one frame, which the script cannot skip) |
 | T-EMS model against the float FFT-domain sum-product, FER 1e-2, 2,000 frames a point, 30 iterations, at the best offset of a 250-frame scan of offsets 1 to 4 | none given | t_n384_r56_w3 0.177 dB (3.604 against 3.427 dB, offset 1); the punctured and shortened t_n384_r56_ps 0.877 dB (3.778 against 2.901 dB, offset 1) | `make accuracy ACCURACY_ARGS="--parts tems --tems-codes t_n384_r56_w3,t_n384_r56_ps --tems-frames 2000 --tems-offsets 1 --tems-ebn0 t_n384_r56_w3=3.5,3.75 --tems-reference-ebn0 t_n384_r56_w3=3.25,3.5,3.75 --tems-ebn0 t_n384_r56_ps=3.75,4.0 --tems-reference-ebn0 t_n384_r56_ps=2.75,3.0,3.25"` |
 | T-EMS against EMS on n192_r12, the same conditions | none given | T-EMS at offset 2 crosses at 1.968 dB, EMS at offset 3 at 1.926 dB, 0.042 dB apart | `make accuracy ACCURACY_ARGS="--parts tems --tems-codes t_n192_r12 --tems-frames 2000 --tems-offsets 2 --tems-reference-offsets 3 --tems-ebn0 t_n192_r12=1.75,2.0 --tems-reference-ebn0 t_n192_r12=1.75,2.0,2.25"` |
+| Symbol costs against the float FFT-domain sum-product fed exact symbol likelihoods, n192_r12 on 64-QAM AWGN with Gray labels, FER 1e-2, 2,000 frames a point, 30 iterations | within 0.25 dB | Symbol costs: 0.380 dB, missed (6.401 against 6.021 dB Eb/N0, costs at 2 steps per natural-log unit rounded to nearest, offset 2). The best setting found, scale 4 and offset 4, gave 0.376 dB. The float decoder fed the quantized costs loses only 0.064 dB, so the gap is in the fixed-point EMS decoder, not in the demapper | `make accuracy ACCURACY_ARGS="--parts qam --qam-float-costs --jobs 3"` |
+| Symbol costs against 6-bit max-log bit LLRs of the same channel, same decoder and conditions | no more Eb/N0 | Symbol costs: 0.357 dB less (6.401 against 6.758 dB, bit LLRs at their best offset of 2) | `make accuracy ACCURACY_ARGS="--parts qam --qam-float-costs --jobs 3"` |
 | HARQ, n192_r12, 300 model frames at 1.5 dB per version | combined at least as good as either version | 300 combined, 209 and 215 alone, from a run before the weight-3 change (release-1.0 decisions unchanged, as above) | `make accuracy` |
 | Line and branch coverage of `rtl/`, the tests that `make ci` runs on Verilator, merged | 90 % each | 94.7 % of lines (4,740 of 5,004), 93.2 % of branches (4,930 of 5,288), no exclusions, with the T-EMS files in (under `make ci`, where five top-level tests and four unit runs are on Verilator) | `make coverage` in `make ci` (the 2-core `.ci/run` below) |
 | Top-level cover points of `doc/test_plan.rst` | every point hit | 70 of 70 (38 of release 1.0, 21 of the histograms, 4 of weight-3 codes, 7 of T-EMS) in the 38 top-level runs of `make ci` | `make coverage` in `make ci` (the 2-core `.ci/run` below) |
@@ -206,6 +219,40 @@ requirements' figures.
 
 ## Known issues
 
+- Decoding from symbol costs misses the accuracy target: 0.380 dB from the
+  float FFT-domain sum-product fed exact symbol likelihoods, against 0.25 dB
+  (`make accuracy`, Measured results). The quantization was tried three ways
+  (scales of 2, 3, 4 and 8 steps per natural-log unit, rounding down, to
+  nearest and up, offsets around each best), and the best setting gave
+  0.376 dB. The float decoder fed the same quantized costs loses only
+  0.064 dB, so the gap is in the fixed-point EMS decoder with n_m = 16 and
+  not in the demapper. The miss is recorded with its best figure. Symbol
+  costs still beat the 6-bit bit LLRs of the same channel by 0.357 dB.
+- The units changed for symbol costs were not laid out again: kl_layer's
+  memory unit (now 912 macros, 480 of them context tiles), kl_layer_front,
+  kl_layer_back, kl_layer_jobs, kl_ratematch, kl_dma, kl_jobq and kl_regs.
+  `make pnr-report` and the layout figures in Measured results are those of
+  the trellis-EMS release's RTL. `make gate-sim` was not run with a
+  symbol-cost decode, and neither it nor `make gate-reset` ran on a netlist
+  of this RTL.
+- The context RAM of 48 words by 256 bits maps onto ten fakeram7_64x28
+  tiles, the RAM wrapper's shape of least area, not onto the one
+  fakeram7_64x256 that the plan named. That makes 480 small macros in
+  kl_layer_mem, which its layout will have to place.
+- The load port of the contexts has no proof. Its rules (a first write plain
+  and a repeat added with saturation, an unwritten VN read as zero costs, no
+  read of a context under load) are checked by assertions in the simulator
+  and by the kl_decoder and top-level tests against the model. The kl_jobq
+  proofs let OP 2 through and check that a cost job's load request is for
+  costs and its record has COMBINED at 0 (`jq_load_costs`,
+  `jq_record_costs`), with the cost jobs exempt from the slot checks.
+- No mutant rows were drawn from the symbol-cost RTL (kl_ratematch_cost.sv
+  and the changed lines of the other units). The 47 rows of the table still
+  run, and the eleven equivalent ones were proved again and their digests
+  recorded.
+- The holding registers of the cost reads (224 bits a bank in each of the
+  two read paths) shift every cycle, also while bit-LLR frames decode, which
+  costs switching power that an enable would save.
 - kl_ratematch misses its layout targets with 3 DRC violations (one
   end-of-line and two spacing violations on M4), all at the `wdata_in[53]`
   pin of one staging tile (`make pnr PNR_UNIT=ratematch`). Its first layout
@@ -257,9 +304,11 @@ requirements' figures.
   leaves the logic as it was: the T-EMS acceptance, the other three T-EMS
   throughput streams and w3_c1's, the decoder rate testbench,
   `test_kl_decoder_macros`, `test_kl_decoder_w3`, the twelve other unit
-  Verilator runs and the slow model tests. `test_kl_decoder_w3_verilator`
-  took 2,895 s against its limit of 3,000 s on a loaded machine, so it can
-  fail on time alone.
+  Verilator runs and the slow model tests. None of these ran again on the
+  symbol-cost RTL (below). `test_kl_decoder_w3_verilator` took 2,895 s
+  against its limit of 3,000 s on a loaded machine, so it now runs in four
+  parts side by side. From the times of its tests they come to about 640,
+  730, 860 and 780 s, but the four parts were not run as such.
 - Output times of EMS and T-EMS rows mixed in the CNP are proved by
   induction at weights 3 and 4 of either kind and a lead of 1 cycle only
   (`kl_cnp_mix_out`). The proof names each EMS row by its row store, which at
@@ -285,8 +334,13 @@ requirements' figures.
 - Every proof job's checks were counted after its read and compared with the
   checks written in its sources, and none was missing. An earlier property
   written as an `if` inside a procedural `for` loop had seemed not to be
-  enforced, but small modules of that style were enforced, and the cause was
-  not found. Jobs whose count was not yet checked in the job itself
+  enforced. Every property module was audited for that shape: 36 blocks in 12
+  modules, each run on a copy with a condition negated, and 39 of the 40 runs
+  failed, so the reader keeps those conditions and no property was rewritten.
+  One is undecided: the data search of `kl_dma_wr_props.sv` (`data_known`,
+  `data_final`, `data_entry`), whose negated copy still passes
+  `kl_dma_wr_order`, probably because that reduced build never has two
+  requests owing data at once (formal/README.rst). Jobs whose count was not yet checked in the job itself
   (the DMA reach jobs, the kl_jobq jobs and the rate matcher's fetch job) now
   fail when the reader keeps fewer checks than written.
 - The RTL's own assertions are simulation checks. The proofs read the RTL
@@ -344,17 +398,21 @@ requirements' figures.
   what their notes claimed (the two DMA stream jobs, kl_jobq_slots,
   kl_jobq_life, and kl_cnp_sched, in which no ECN unit started twice), and
   each was deepened until a copy with the claimed check made false failed.
-  kl_dma_wr_order_aw (16 cycles) may be one cycle short of its last write
-  beat, and kl_unload_streams, kl_jobq, the pass scheduler jobs and the
-  soft-buffer writes job were not checked against this delay.
+  The other bounded jobs were checked the same way, each with a copy whose
+  claimed last check was made false: kl_dma_wr_order_aw meets its fourth
+  burst's last W beat at cycle 14 of its 16, and kl_jobq, kl_unload_streams
+  and the soft-buffer writes job meet theirs too. kl_layer_sched (100 cycles)
+  reaches no message write, which comes at cycle 135, and deepening it would
+  take it past half its limit. Its weight-3 and T-EMS jobs (232 and 270
+  cycles) reach message writes by cycles 200 and 266.
 - Findings of a reading of the T-EMS RTL that were left for a later change:
-  the engine's input register set (kl_tems_min's `z_edge_q`, `z_q` and
-  `beta_q`) has no check that it is not written while the extra column still
-  takes it, and the proofs of the sequencer use the same span tables as the
-  RTL, so they show that the tabled spans stay apart, not that the registers
-  are used only inside them. `OUT_STAGES` of the T-EMS package is counted by
-  hand and includes the latency of kl_vnu_sort4 and kl_vnu_top16, so a change
-  there shows only in simulation. A few registers of the extra column and its
+  the proofs of the sequencer use the same span tables as the RTL, so they
+  show that the tabled spans stay apart, not that the registers are used only
+  inside them. The engine's input register set (kl_tems_min's `z_edge_q`,
+  `z_q` and `beta_q`) now has simulation checks that a row takes it only once
+  the previous row has handed it over, with the kl_cnp case
+  `input_set_reuse`, and `OUT_STAGES` is the sum of named stage counts that
+  kl_tems_out checks in simulation, but neither is proved. A few registers of the extra column and its
   lanes (`scan_eta1_q`, `price_low_q`, the lanes' choice registers) have no
   reset and are safe only because a row's scan loads them before use, which
   was traced by hand. kl_cnp_sched.sv holds about 600 lines of logic, at the
