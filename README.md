@@ -231,10 +231,11 @@ costs by the plan.
   costs still beat the 6-bit bit LLRs of the same channel by 0.357 dB.
 - The whole top misses 450 MHz at the slow corner by 23.4 ps (`make synth`),
   in the T-EMS extra column's pricing lanes and the DMA write port's offer
-  path. Neither changed in this release, and the same paths had +96.7 ps and
-  +36.0 ps before (the write port's alone, now +201.5 ps), so the margins
-  moved with the rest of the netlist, as they did between earlier runs. Both
-  paths must be pipelined in the RTL, which was not done in this change.
+  path. Neither changed in this release. The CNP's least margin in the last
+  whole-top run was +96.7 ps in the same pricing lanes, and kl_dma alone now
+  has +201.5 ps, so these margins moved with the rest of the netlist, as they
+  have between earlier runs. Both paths must be pipelined in the RTL, which
+  was not done in this change.
 - The units changed for symbol costs were not laid out again: kl_layer's
   memory unit (now 912 macros, 480 of them context tiles), kl_layer_front,
   kl_layer_back, kl_layer_jobs, kl_ratematch, kl_dma, kl_jobq and kl_regs.
