@@ -138,7 +138,7 @@ point report reads the top-level runs of both, counted from the start of
 | `make coverage` | the same tests on Verilator (under `make ci` only those of `dv/ci_targets.txt`), one merged line and branch report of `rtl/` that fails below 90 %, then the top-level cover points of the runs since the target started (under `make ci`, since `make test` started), which fail if a point is not hit or a run left no readable cover file |
 | `make formal` | every proof in `formal/` (`formal/README.rst`) |
 | `make mutants` | all 47 rows of `dv/mutants/mutants.csv` |
-| `make test-slow` | the 200-frame acceptance run, the 100-frame weight-3 and T-EMS acceptance runs in shards that run side by side, the throughput runs, the sixteen tests named above, the T-EMS encode and HARQ tests, the longer top-level tests, the decoder testbench's weight-3 runs, rate figures and full run with the scheduler's proof checks, and the unit testbench runs forced onto Verilator (`*_verilator`) |
+| `make test-slow` | the 200-frame acceptance run, the 100-frame weight-3, T-EMS and symbol-cost acceptance runs in shards that run side by side, the throughput runs, the sixteen tests named above, the T-EMS encode and HARQ tests, the symbol-cost sweep, long-job, interleave and encode tests, the longer top-level tests, the decoder testbench's weight-3 runs, rate figures and full run with the scheduler's proof checks, and the unit testbench runs forced onto Verilator (`*_verilator`) |
 | `make synth`, `make synth-<unit>` | synthesis of the whole top or of one unit at the slow corner |
 | `make pnr PNR_UNIT=<unit>`, `make pnr-equiv`, `make pnr-report` | layout of one unit, equivalence of its routed netlist, and the table of every laid-out unit (`syn/README.rst`) |
 | `make gate-sim`, `make gate-sim-rtl`, `make gate-reset` | the synthesized top in the simulator: one decode each of a release-1.0 code, a weight-3 code and a T-EMS code (`KL_GATE_CODES`, `GATE_JOBS` of them side by side), recorded on the RTL by the top-level test and replayed on the netlist (or on the RTL) by a plain testbench, with the writes checked against the model, and reset from X |
@@ -441,7 +441,7 @@ costs by the plan.
   specification allows this and gives no upper bound on how long HIST_BUSY
   stays set, so the tests check it only from below.
 - The coverage report counts only the files that some Verilator run compiles.
-  All 58 files of `rtl/` are in it today, but a file reached only by tests on
+  All 59 files of `rtl/` are in it on this RTL, but a file reached only by tests on
   the simulator would drop out without a warning.
 - The syndrome guard of the pass scheduler has never been seen to delay a
   pass. With the scoreboard per block row, the first pass of an iteration
