@@ -299,8 +299,16 @@ costs by the plan.
   it, which took about 11 % off such a run, and the rest of the cost is in the
   minima table and the output set, which were not measured alone. Verilator's
   C++ of the top is 131 MB against 150 before the shared pricing lanes.
-- Not every run of `make test-slow` was made on the final RTL. These passed
-  on it: the 200-frame `AcceptanceTest` (nine shards), the weight-3
+- `make test-slow` was not run in full on the symbol-cost RTL. These of its
+  runs passed on it, on the final RTL: every symbol-cost test
+  (`QamDecodeSweepTest`, `QamLongJobTest`, `QamInterleaveTest`,
+  `QamEncodeTest`, the seven shards of `QamAcceptanceTest` and
+  `QamThroughputTest`) and `ThroughputTest`. Also on this RTL, but before its
+  last timing changes in kl_layer_mem and the DMA write port: the kl_decoder
+  cost testbench with macro models, `test_kl_cnp_tems` with the new
+  `input_set_reuse` case and the kl_ratematch cost testbench on Verilator.
+  The rest of `make test-slow` last ran on the trellis-EMS release's RTL, as
+  follows. These passed on that RTL: the 200-frame `AcceptanceTest` (nine shards), the weight-3
   acceptance (five shards), `HistTrafficLongTest`, `MixedTrafficLongTest`,
   `ThroughputTest` (2,383.8 cycles per frame), `Weight3ThroughputTest` on
   w3_n192_r12 (2,959.8), `TemsThroughputTest` on t_n192_r12 (3,080.2), the
@@ -312,8 +320,7 @@ costs by the plan.
   leaves the logic as it was: the T-EMS acceptance, the other three T-EMS
   throughput streams and w3_c1's, the decoder rate testbench,
   `test_kl_decoder_macros`, `test_kl_decoder_w3`, the twelve other unit
-  Verilator runs and the slow model tests. None of these ran again on the
-  symbol-cost RTL (below). `test_kl_decoder_w3_verilator` took 2,895 s
+  Verilator runs and the slow model tests. `test_kl_decoder_w3_verilator` took 2,895 s
   against its limit of 3,000 s on a loaded machine, so it now runs in four
   parts side by side. From the times of its tests they come to about 640,
   730, 860 and 780 s, but the four parts were not run as such.
