@@ -479,8 +479,22 @@ costs by the plan.
   (w3_c1 7,792 cycles per frame against 6,336 in the decoder testbench),
   because the waits between a VN's three layers are not hidden behind the
   other decoder slot. No target is set for them.
-- `.ci/run` takes 129.7 CPU minutes and 71 minutes of wall time on two
-  cores (Building and testing), against an aim of about 100 CPU minutes. The
+- On the symbol-cost RTL, `.ci/run` on a clean clone with an empty HOME
+  under `taskset -c 0,1` exited 0 in 88 min 39 s and 165.9 CPU minutes
+  (162.8 user, 3.1 system), with the other six cores busy with other runs.
+  `make test` took 39 min 14 s for 511 tests (21 min 34 s for 406 before),
+  `make coverage` 13 min 53 s for its 29 tests (93.0 % of lines, 92.5 % of
+  branches, 91 of 91 cover points), `make formal` 35 of 35 in 3,234 process
+  seconds and `make mutants` 36 killed and 11 equivalent in 7.2 CPU minutes.
+  This is over the last landing's 71 minutes and 130 CPU minutes: the new
+  unit and top-level tests (the kl_decoder cost testbench, QamDecodeTest,
+  QamErrorTest and the kl_cnp `input_set_reuse` case the largest) add about
+  12 CPU minutes, and the rest of the growth in `make test` was not
+  explained and was not measured on an idle machine. No test was moved to
+  `make test-slow` for it yet. The figures below are those of the
+  trellis-EMS release.
+- `.ci/run` took 129.7 CPU minutes and 71 minutes of wall time on two
+  cores on the trellis-EMS release (Building and testing), against an aim of about 100 CPU minutes. The
   miss was recorded with its best figure (126.0) after the second attempt,
   and the deeper proofs of this change added about 13 CPU minutes to `make
   formal`, partly offset by a shorter `make test`. No test, proof or mutant
