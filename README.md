@@ -273,8 +273,6 @@ costs by the plan.
   all have to be laid out again. Every other figure of the layout meets its
   target and its routed netlist is equivalent (syn/README.rst). `make
   pnr-report` over all 23 units exits 2 because of it.
-- The whole top meets 450 MHz at the slow corner with +14.5 ps to spare
-  (`make synth`).
 - kl_tems routes clean, but its global routing ended with 27 tracks of
   overflow, the only unit with any, so a change to the engine may turn into
   DRC violations there first.
