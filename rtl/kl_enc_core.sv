@@ -487,6 +487,20 @@ module kl_enc_core
   assign wr_data = stage_op_q[4] == OP_STORE ? acc_q[stage_q[4].q] : x_product_q ^ y_product_q;
 
 `ifndef SYNTHESIS
+  kl_code_t locked_code;
+
+  // INVALIDATE changes only valid and k0_aligned, which reads 0 on an invalid code
+  always_comb begin
+    locked_code = code;
+    locked_code.valid = 1'b0;
+    locked_code.k0_aligned = '0;
+  end
+
+  function automatic logic legal_dimensions(int z, int nb, int mb, kl_sym_t closing);
+    return z > 0 && z <= int'(MAX_Z) && z % int'(LANES) == 0 && mb > 0 && mb <= int'(MAX_MB) &&
+        mb < nb && nb <= int'(MAX_NB) && closing != '0;
+  endfunction
+
   function automatic entry_count_t row_weight_sum(logic [MAX_MB-1:0][RW_BITS-1:0] row_weight,
                                                   logic [ROW_BITS:0] rows);
     entry_count_t sum = '0;
@@ -508,8 +522,17 @@ module kl_enc_core
   ))
   else $error("kl_enc_core: entry request changed before it was taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n) state_q == CORE_SETUP |-> code.valid && code.z[LaneBits-1:0] == '0)
-  else $error("kl_enc_core: job on an invalid code");
+  // INVALIDATE clears the valid bit under a job that runs on to the end, so we check the
+  // fields that stay locked while the code is BUSY instead.
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == CORE_SETUP |-> legal_dimensions(
+      int'(code.z), int'(code.nb), int'(code.mb), code.closing
+  ))
+  else $error("kl_enc_core: job on a code with illegal dimensions");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !idle && state_q != CORE_SETUP |-> $stable(
+      locked_code
+  ))
+  else $error("kl_enc_core: code %0d changed under a running job", code_q);
 
   assert property (@(posedge clk) disable iff (!rst_n) state_q == CORE_SETUP |-> code.entries == row_weight_sum(
       code.row_weight, code.mb
