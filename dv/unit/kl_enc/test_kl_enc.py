@@ -545,6 +545,32 @@ async def tems_mixed_codes_random_stalls(dut):
     await shuffled_jobs(dut, tems_mixed_codes(rng), 3, rng, entry_latency=(1, 8))
 
 
+@cocotb.test(timeout_time=20000 * CLK_NS, timeout_unit="ns")
+async def invalidate_during_job(dut):
+    """INVALIDATE of code 0 in the cycle after the first job's read request. The table then shows
+    the entry as kl_regs does, with valid and k0_aligned at 0 and every other field held, and the
+    jobs taken before and after it must all finish on the old code."""
+    rng = random.Random(seed() + 9)
+    base = klcode.load("n384_r56")
+    code = klcode.Code(base.z, base.nb, base.mb, base.entries, name="n384_r56_p0_s0")
+    assert code.check() == klcode.ACCEPTED
+    codes = [code, klcode.load("n192_r12")]
+    bench = Bench(dut, rng, codes, stall=0.2)
+    await bench.start()
+    for slot in (0, 0, 1, 0):
+        bench.add_job(slot)
+    cocotb.start_soon(bench.drive_requests())
+
+    while not bench.read_requests:
+        await FallingEdge(dut.clk)
+    assert len(bench.read_requests) == 1 and not bench.headers, "INVALIDATE came too late"
+    words = [pack_code(code, valid=0, k0_aligned=0), pack_code(codes[1])]
+    dut.codes.value = pack_table(words + [0] * (TABLE - len(words)))
+
+    await bench.wait_done(12000)
+    bench.check()
+
+
 @cocotb.test(timeout_time=40000 * CLK_NS, timeout_unit="ns")
 async def encode_cycles(dut):
     """Cycles from an accepted request to the last codeword beat of one job alone, with no stalls."""
