@@ -61,7 +61,12 @@ every access inside the 4 KB window. An access to an undefined address reads
 Reset
 -----
 
-``rst_n`` resets every control register and state machine. After reset the
+``rst_n`` resets every control register and state machine. It must stay low
+for at least the minimum pulse width of a flop's asynchronous reset in the cell
+library (at most 63 ps at the slow corner of the reference flow, for an edge
+of up to 40 ps), and no clock edge is needed while it is low. A pulse shorter
+than a clock period resets the block fully, because the block stays in reset
+until the second rising edge of ``clk`` after ``rst_n`` rises. After reset the
 rings are disabled, every code and every HARQ slot is invalid, and no job is
 in the block. Every LLR of every HARQ slot is then 0, because the block writes
 zeros into the slots itself in the first 768 cycles after ``rst_n`` rises. A
@@ -136,7 +141,8 @@ The reset value of CNP_OFFSET is 3, the offset that the accuracy study
 (``make accuracy``) found best for LLRs quantized at 2 steps per natural-log
 unit, so that the 6-bit input clips at 15.5. The best offset scales with the
 input scale, so software that quantizes differently should choose its own.
-DEF_ITER ignores a write outside 1 to 30. The rings are numbered 0 to 3, and
+DEF_ITER ignores a write that would leave it outside 1 to 30, bits 31:5
+included. Write-only registers read 0. The rings are numbered 0 to 3, and
 ring 0 has the highest priority. STATUS.IDLE is 1 when no job is in the block.
 STATUS.HIST_BUSY is 1 while a histogram clear runs, including the one that
 follows reset (section "Histograms").
@@ -171,9 +177,10 @@ Interrupts
 ~~~~~~~~~~
 
 IRQ_STATUS.CPL is set by the coalescing logic. It counts the completion
-records written since CPL was last set. CPL is set when the count reaches
-COUNT (0 acts as 1), or when TIMER is not 0 and TIMER cycles have passed since
-the first record of the count was written. Setting CPL clears the count.
+records whose write response has come, an error response included, since CPL
+was last set. CPL is set when the count reaches COUNT (0 acts as 1), or when
+TIMER is not 0 and TIMER cycles have passed since the first such response of
+the count. Setting CPL clears the count.
 CPL_WRITE_ERR is set when a completion record's write gets an error response.
 That ring still advances. DESC_ERR is set when a descriptor read fails. A bit
 that hardware sets in the same cycle as software clears it stays set.
@@ -373,6 +380,19 @@ clear is running then, 16 cycles after STATUS.HIST_BUSY falls. While events
 wait to be counted, completion records wait too, as they do for a full
 completion ring, and nothing is dropped.
 
+The races of events with reads and writes (section "Ordering and races") are
+decided by the cycle in which the record starts, the cycle in which a window
+read reaches the histogram unit and the cycle in which a register write acts,
+which that section gives. At the ports, the block starts a decode's record at
+least 4 cycles after the B handshake of the last burst of the job's output and
+at least 6 cycles before the record's AWVALID is first asserted. A window read
+reaches the histogram unit 5 cycles before its RVALID is asserted. Where these
+bounds leave the order of an event and a read or write open, either outcome of
+the row is allowed. For example, a read whose RVALID is asserted in or after
+the cycle of the record's first AWVALID returns the event, and a HIST_CLEAR
+whose BVALID is asserted at most 6 cycles after the output's last B handshake
+leaves it counted.
+
 Descriptor
 ----------
 
@@ -421,10 +441,14 @@ Bytes    Bits    Field
                  (always 0 for OP 2)
 0-3      31:24   STATUS
 4-7      15:0    INDEX: the descriptor's position in its ring
-4-7      20:16   ITERATIONS (decode jobs that ran, else 0)
-8-11     15:0    SYNDROME_WEIGHT (decode jobs that ran, else 0)
+4-7      20:16   ITERATIONS (decode jobs that end OK, DECODE_FAIL or
+                 WRITE_ERR, else 0)
+8-11     15:0    SYNDROME_WEIGHT (decode jobs that end OK, DECODE_FAIL or
+                 WRITE_ERR, else 0)
 12-15    31      PHASE
 =======  ======  =============================================================
+
+Bits not listed are written as 0.
 
 COMBINED is set for every status once the staging buffer has been copied or
 added into the slot, so software that reposts an aborted COMBINE knows whether
@@ -526,11 +550,17 @@ A flushed descriptor is still read, so that its record carries its TAG, but
 nothing else of it is used. After a descriptor read error, the reads already
 issued behind it on the same ring are dropped and issued again once software
 re-enables the ring, or at once where they lie in a flushed range. The command registers ABORT, FLUSH and SLOT_INVALIDATE act
-only when the byte that holds their field is written (bytes 0 and 1 for the
-tag of ABORT, byte 0 for the others, byte 0 or 1 for HIST_CLEAR).
+only when the byte that holds their field is written (byte 0 or 1 for the tag
+of ABORT, an unwritten byte counting as 0, byte 0 for the others, byte 0 or 1
+for HIST_CLEAR).
 
 Ordering and races
 ------------------
+
+A register write acts in the cycle after its AW and W have both been
+accepted, or later while an earlier register access is still being answered.
+Except for a write to CODE_ENTRY, that is 2 cycles before its BVALID is
+asserted.
 
 ====================================================  ===================================================
 Case                                                  Outcome
@@ -558,22 +588,22 @@ Abort of a job not yet dispatched                     ABORTED
 Abort during the LLR fetch                            Reads stop, the fetch drains, ABORTED with the slot
                                                       untouched, unless combining has begun, which
                                                       finishes first (COMBINED = 1)
-Abort of a job waiting for or in a decoder slot       Passes in flight drain, no output, ABORTED,
-                                                      COMBINED = 1. The record does not wait for the
+Abort of a job waiting for a decoder slot or          Passes in flight drain, no output, ABORTED,
+decoding in one                                       COMBINED = 1. The record does not wait for the
                                                       passes in flight, which read and write nothing
-Abort of a job that is unloading or encoding          No effect, the job completes normally
-Abort racing a completion                             If the record's write has started, the abort has no
-                                                      effect. Exactly one record is written either way
+Abort of a job whose decode has ended (waiting for    No effect, the job completes normally. Exactly one
+the unload, unloading or waiting for its record) or   record is written either way
+that is encoding
 Abort with a tag that matches no job                  No effect. Descriptors read later are not affected
 Abort with a tag that several jobs carry              Every job in the block with that tag is aborted,
                                                       each as the rows above give for its state
 Flush of a ring                                       Every descriptor from RING_TAIL to RING_HEAD at the
-                                                      time of the write completes FLUSHED, except one
-                                                      whose read had been passed to the AXI manager
-                                                      before the cycle of the write, which runs normally.
-                                                      A register write acts in the cycle after its AW and
-                                                      W have both been accepted, or later while an
-                                                      earlier register access is still being answered
+                                                      time of the write completes FLUSHED, whether or not
+                                                      the ring is enabled, except those whose read was
+                                                      first offered on AR no later than 2 cycles after
+                                                      the write acts, which run normally. The descriptor
+                                                      read offered next on AR (ID 0) may do either, and
+                                                      every later one completes FLUSHED
 Descriptor read error inside a flushed range          The descriptor completes DESC_ERR with TAG 0 and
                                                       the ring's ENABLE is cleared. The rest of the range
                                                       is read again and completes FLUSHED without waiting
@@ -588,11 +618,12 @@ RING_HEAD write during a descriptor fetch             The new value counts from 
                                                       or skipped
 Register read and write in the same cycle             The read returns the value before the write
 Register accesses while R or B is held                Reads and writes are served one at a time in the
-                                                      order their AR, or the later of their AW and W,
-                                                      was accepted, a read first when both come in one
-                                                      cycle. An access is never served before an
-                                                      earlier one, so a held R or B can hold back the
-                                                      accesses behind it
+                                                      order their AR, or the later of their AW and W, was
+                                                      accepted, a read first when both come in one cycle.
+                                                      A held R holds back the next read, and a held B the
+                                                      next write, together with every access accepted
+                                                      after that one. An access accepted before it is
+                                                      still answered
 W1C clear and hardware set of one bit in one cycle    The bit stays set
 SLOT_INVALIDATE while a job holds the slot            Applied when the job releases the slot
 INVALIDATE of a code that jobs use                    New descriptors get BAD_CODE at once, running jobs
@@ -601,8 +632,11 @@ COMMIT while the code is valid or BUSY, or while      Refused with REASON 10, CO
 the commit of another code runs                       registers unchanged
 Completion ring full or disabled                      Completions wait, nothing is dropped. A record
                                                       started in the cycle of the write that clears
-                                                      CPL_CTRL.ENABLE is still written, and no record
-                                                      is started from the next cycle on
+                                                      CPL_CTRL.ENABLE is still written, and no record is
+                                                      started from the next cycle on. At most four
+                                                      records are first offered on AW after the write
+                                                      acts. Their AW has no bound in cycles, because it
+                                                      can wait behind earlier writes on the manager port
 Histogram event and window read in one cycle          The read returns the counter without the event.
 (the event's record is started in the cycle the       With READ_CLEAR, the event is counted after the
 read reaches the histogram unit)                      clear, so a later read returns it
