@@ -1611,6 +1611,123 @@ async def slot_invalidate_and_code_invalidate(dut):
     env.assert_clean()
 
 
+async def timed_writes(env, writes):
+    """Register writes, each (addr, data, cycles to wait after the one before was taken), with
+    BREADY held high. Returns the cycle in which each write had both AW and W taken."""
+    dut = env.dut
+    taken = []
+    async with env.lite.lock:
+        await FallingEdge(dut.clk)
+        dut.s_axil_bready.value = 1
+        for addr, data, wait in writes:
+            for _ in range(wait):
+                await FallingEdge(dut.clk)
+            dut.s_axil_awaddr.value = addr
+            dut.s_axil_wdata.value = data
+            dut.s_axil_wstrb.value = 0xF
+            dut.s_axil_awvalid.value = 1
+            dut.s_axil_wvalid.value = 1
+            pending = {"aw": dut.s_axil_awready, "w": dut.s_axil_wready}
+            while pending:
+                fired = {name for name, ready in pending.items() if ready.value == 1}
+                if fired == set(pending):
+                    taken.append(cycle_now())
+                await FallingEdge(dut.clk)
+                for name in fired:
+                    getattr(dut, f"s_axil_{name}valid").value = 0
+                    del pending[name]
+        await ClockCycles(dut.clk, 20)
+        await FallingEdge(dut.clk)
+        dut.s_axil_bready.value = 0
+    return taken
+
+
+# A SLOT_INVALIDATE whose AW and W are taken in cycle a reaches the job table in cycle a + 2,
+# and a job picked for dispatch in that cycle offers its load request two cycles later. A write
+# taken 4 cycles before the load request, or later, is applied after the load.
+INVALIDATE_LEAD = 4
+
+
+@cocotb.test(timeout_time=80_000 * CLK_NS, timeout_unit="ns")
+async def slot_invalidate_at_dispatch(dut):
+    """SLOT_INVALIDATE in each cycle around the dispatch of a COMBINE on a valid slot. A write that
+    reaches the job table before the job is picked goes out first, so the COMBINE acts as NEW and
+    the slot is valid afterwards. From the cycle of the pick on, the invalidate waits until the
+    load releases the slot, so the COMBINE adds onto the slot and the slot is invalid afterwards."""
+    env = Env(dut, seed=73, latency=10)
+    env.ready_chance = 1.0
+    await env.start()
+    await env.setup_rings()
+    slot = 1
+    ring = 0
+    head_register = job.RING_HEAD + ring * job.RING_STRIDE
+    tags = []
+
+    async def make_slot_valid():
+        new = env.descriptor(slot=slot)
+        env.load_cycles[new.tag] = 20
+        env.dec_cycles[new.tag] = 30
+        await env.post(ring, [new])
+        await wait_tags(env, [new.tag])
+        tags.append(new.tag)
+        assert env.slot_valid >> slot & 1, f"slot {slot} not valid after tag {new.tag}"
+
+    def place_combine():
+        combine = env.descriptor(slot=slot, combine=1)
+        env.load_cycles[combine.tag] = 20
+        env.dec_cycles[combine.tag] = 30
+        env.place(ring, combine)
+        tags.append(combine.tag)
+        return combine
+
+    def load_of(desc):
+        return next(load for load in env.loads if load["tag"] == desc.tag)
+
+    # distance from the RING_HEAD write to the COMBINE's load request, with no invalidate
+    await make_slot_valid()
+    combine = place_combine()
+    (head_at,) = await timed_writes(env, [(head_register, env.ring_head[ring], 0)])
+    await wait_tags(env, [combine.tag])
+    distance = load_of(combine)["cycle"] - head_at
+    assert env.load_added[combine.tag] == 1, "the COMBINE did not add onto the valid slot"
+
+    # one write in each cycle from 8 cycles before the load request to 3 after it
+    outcomes = {}
+    for offset in range(-8, 4):
+        await make_slot_valid()
+        combine = place_combine()
+        before = len(env.slot_invalidates)
+        head_at, invalidate_at = await timed_writes(
+            env, [(head_register, env.ring_head[ring], 0), (job.SLOT_INVALIDATE, slot, distance + offset - 1)])
+        await wait_tags(env, [combine.tag])
+        await ClockCycles(dut.clk, 20)
+
+        load_at = load_of(combine)["cycle"]
+        released = load_at + env.load_cycles[combine.tag]
+        sent = [cycle for cycle, inv in env.slot_invalidates[before:] if inv == slot]
+        added = env.load_added[combine.tag]
+        valid = env.slot_valid >> slot & 1
+        late = invalidate_at >= load_at - INVALIDATE_LEAD
+        outcomes[invalidate_at - load_at] = "after the load" if added else "before the load"
+        where = f"SLOT_INVALIDATE taken at {invalidate_at}, load request at {load_at}"
+        if len(sent) != 1:
+            env.fail(f"{where}: invalidates sent at {sent}, expected one")
+        elif late and not (added and not valid and sent[0] >= released):
+            env.fail(f"{where}: invalidate sent at {sent[0]}, added {added}, slot valid {valid}, "
+                     f"expected it after the load ends at {released}")
+        elif not late and not (not added and valid and sent[0] <= load_at):
+            env.fail(f"{where}: invalidate sent at {sent[0]}, added {added}, slot valid {valid}, "
+                     f"expected it before the load")
+
+    # A write taken one cycle before that delays the pick by a cycle, so no write lands 5 cycles
+    # before its load request.
+    dut._log.info("outcome by cycle of the write from the load request: %s", outcomes)
+    assert -INVALIDATE_LEAD in outcomes and min(outcomes) < -INVALIDATE_LEAD < max(outcomes), \
+        f"the writes missed the pick: {outcomes}"
+    env.check_once(tags)
+    env.assert_clean()
+
+
 @cocotb.test(timeout_time=80_000 * CLK_NS, timeout_unit="ns")
 async def reset_in_traffic(dut):
     env = Env(dut, seed=31, latency=50)

@@ -24,6 +24,7 @@ from test_kl_jobq import (  # noqa: F401
     reset_in_traffic,
     ring_priority,
     slot_invalidate_and_code_invalidate,
+    slot_invalidate_at_dispatch,
     slot_serialization,
 )
 
