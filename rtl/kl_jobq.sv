@@ -183,6 +183,7 @@ module kl_jobq
   logic [JOBS-1:0] release_now;
 
   // slot invalidates
+  logic [HARQ_SLOTS-1:0] slot_taken;
   logic inv_from_load;
   logic inv_from_slot_load;
   logic inv_from_reg;
@@ -342,11 +343,20 @@ module kl_jobq
   assign inv_from_load = load_rsp_valid && !combine_q[load_job] && !load_rsp.combined;
   assign inv_from_slot_load = inv_from_load && !costs_q[load_job];
 
+  // The dispatch that takes a slot in this cycle holds it only from the next edge, so we keep
+  // that slot out of the pick. Its invalidate then waits until the job releases the slot.
+  always_comb begin
+    slot_taken = '0;
+    if (action_load && !costs_q[action_job]) begin
+      slot_taken[action_slot] = 1'b1;
+    end
+  end
+
   always_comb begin
     inv_reg_slot = '0;
     inv_from_reg = 1'b0;
     for (int slot = HARQ_SLOTS - 1; slot >= 0; slot--) begin
-      if (inv_pending_q[slot] && !slot_held_q[slot]) begin
+      if (inv_pending_q[slot] && !slot_held_q[slot] && !slot_taken[slot]) begin
         inv_reg_slot = SLOT_BITS'(slot);
         inv_from_reg = 1'b1;
       end
