@@ -1611,23 +1611,40 @@ async def slot_invalidate_and_code_invalidate(dut):
     env.assert_clean()
 
 
-async def timed_writes(env, writes):
-    """Register writes, each (addr, data, cycles to wait after the one before was taken), with
-    BREADY held high. Returns the cycle in which each write had both AW and W taken."""
+async def timed_accesses(env, accesses):
+    """Register accesses offered one after another with BREADY and RREADY held high, each
+    ("write", addr, data, wait) or ("read", addr, None, wait), where wait counts the cycles after
+    the access before was taken. Returns the cycle in which each access was taken (for a write,
+    the later of AW and W) and the read data in order."""
     dut = env.dut
     taken = []
+    data = []
+    reads = sum(kind == "read" for kind, *_ in accesses)
+
+    async def collect():
+        while True:
+            await FallingEdge(dut.clk)
+            if dut.s_axil_rvalid.value == 1:
+                data.append(int(dut.s_axil_rdata.value))
+
     async with env.lite.lock:
         await FallingEdge(dut.clk)
         dut.s_axil_bready.value = 1
-        for addr, data, wait in writes:
+        dut.s_axil_rready.value = 1
+        collector = cocotb.start_soon(collect())
+        for kind, addr, value, wait in accesses:
             for _ in range(wait):
                 await FallingEdge(dut.clk)
-            dut.s_axil_awaddr.value = addr
-            dut.s_axil_wdata.value = data
-            dut.s_axil_wstrb.value = 0xF
-            dut.s_axil_awvalid.value = 1
-            dut.s_axil_wvalid.value = 1
-            pending = {"aw": dut.s_axil_awready, "w": dut.s_axil_wready}
+            if kind == "write":
+                dut.s_axil_awaddr.value = addr
+                dut.s_axil_wdata.value = value
+                dut.s_axil_wstrb.value = 0xF
+                pending = {"aw": dut.s_axil_awready, "w": dut.s_axil_wready}
+            else:
+                dut.s_axil_araddr.value = addr
+                pending = {"ar": dut.s_axil_arready}
+            for name in pending:
+                getattr(dut, f"s_axil_{name}valid").value = 1
             while pending:
                 fired = {name for name, ready in pending.items() if ready.value == 1}
                 if fired == set(pending):
@@ -1636,10 +1653,17 @@ async def timed_writes(env, writes):
                 for name in fired:
                     getattr(dut, f"s_axil_{name}valid").value = 0
                     del pending[name]
+        for _ in range(40):
+            if len(data) >= reads:
+                break
+            await FallingEdge(dut.clk)
         await ClockCycles(dut.clk, 20)
         await FallingEdge(dut.clk)
+        collector.cancel()
         dut.s_axil_bready.value = 0
-    return taken
+        dut.s_axil_rready.value = 0
+    assert len(data) == reads, f"{len(data)} of {reads} reads answered"
+    return taken, data
 
 
 # A SLOT_INVALIDATE whose AW and W are taken in cycle a reaches the job table in cycle a + 2,
@@ -1686,7 +1710,7 @@ async def slot_invalidate_at_dispatch(dut):
     # distance from the RING_HEAD write to the COMBINE's load request, with no invalidate
     await make_slot_valid()
     combine = place_combine()
-    (head_at,) = await timed_writes(env, [(head_register, env.ring_head[ring], 0)])
+    (head_at,), _ = await timed_accesses(env, [("write", head_register, env.ring_head[ring], 0)])
     await wait_tags(env, [combine.tag])
     distance = load_of(combine)["cycle"] - head_at
     assert env.load_added[combine.tag] == 1, "the COMBINE did not add onto the valid slot"
@@ -1697,8 +1721,10 @@ async def slot_invalidate_at_dispatch(dut):
         await make_slot_valid()
         combine = place_combine()
         before = len(env.slot_invalidates)
-        head_at, invalidate_at = await timed_writes(
-            env, [(head_register, env.ring_head[ring], 0), (job.SLOT_INVALIDATE, slot, distance + offset - 1)])
+        (_, invalidate_at), _ = await timed_accesses(env, [
+            ("write", head_register, env.ring_head[ring], 0),
+            ("write", job.SLOT_INVALIDATE, slot, distance + offset - 1),
+        ])
         await wait_tags(env, [combine.tag])
         await ClockCycles(dut.clk, 20)
 
@@ -1725,6 +1751,69 @@ async def slot_invalidate_at_dispatch(dut):
     assert -INVALIDATE_LEAD in outcomes and min(outcomes) < -INVALIDATE_LEAD < max(outcomes), \
         f"the writes missed the pick: {outcomes}"
     env.check_once(tags)
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=120_000 * CLK_NS, timeout_unit="ns")
+async def code_invalidate_at_arrival(dut):
+    """INVALIDATE of a code in each cycle around the arrival of a decode descriptor on it, with a
+    CODE_STATUS read right behind the write. A descriptor checked before the INVALIDATE completes
+    OK, and since its job is then in the block the read must show BUSY. One checked after it
+    completes BAD_CODE, and the read shows 0."""
+    env = Env(dut, seed=79, latency=10)
+    env.ready_chance = 1.0
+    await env.start()
+    await env.setup_rings()
+    code = codes.load("n192_r12")
+    ring = 0
+    head_register = job.RING_HEAD + ring * job.RING_STRIDE
+    overrides = {}
+    tags = []
+
+    def place_decode():
+        desc = env.descriptor(slot=2)
+        env.load_cycles[desc.tag] = 200
+        env.place(ring, desc)
+        tags.append(desc.tag)
+        return desc
+
+    def arrival_of(desc):
+        _, index, _ = env.posted[desc.tag]
+        addr = env.desc_addr(ring, index)
+        return next(cycle for cycle, at in reversed(env.desc_arrivals) if at == addr)
+
+    # distance from the RING_HEAD write to the descriptor's last beat
+    desc = place_decode()
+    (head_at,), _ = await timed_accesses(env, [("write", head_register, env.ring_head[ring], 0)])
+    await wait_tags(env, [desc.tag])
+    distance = arrival_of(desc) - head_at
+
+    outcomes = {}
+    for offset in range(-4, 3):
+        await env.lite.write(job.CODE_SEL, CODE_INDEX)
+        desc = place_decode()
+        (_, invalidate_at, _), (status,) = await timed_accesses(env, [
+            ("write", head_register, env.ring_head[ring], 0),
+            ("write", job.CODE_CTRL, job.CODE_INVALIDATE, distance + offset - 1),
+            ("read", job.CODE_STATUS, None, 0),
+        ])
+        await wait_tags(env, [desc.tag])
+        record = env.record_of(desc.tag)
+        outcomes[invalidate_at - arrival_of(desc)] = (record.status, status)
+        where = f"INVALIDATE taken at {invalidate_at}, descriptor's last beat at {arrival_of(desc)}"
+        if record.status == job.BAD_CODE:
+            overrides[desc.tag] = dict(status=job.BAD_CODE, combined=0, iterations=0, weight=0)
+            if status != 0:
+                env.fail(f"{where}: BAD_CODE, CODE_STATUS {status:#x} behind the write, expected 0")
+        elif status != 0b10:
+            env.fail(f"{where}: status {record.status}, CODE_STATUS {status:#x} behind the write, expected BUSY")
+        assert await env.lite.read(job.CODE_STATUS) == 0, "code still BUSY after its job left"
+        await env.load_code(CODE_INDEX, code)
+
+    dut._log.info("record status and CODE_STATUS by cycle of the write from the last beat: %s", outcomes)
+    assert {job.OK, job.BAD_CODE} <= {record for record, _ in outcomes.values()}, \
+        f"the writes missed the descriptor check: {outcomes}"
+    env.check_once(tags, overrides)
     env.assert_clean()
 
 

@@ -9,6 +9,7 @@ import kl_sim
 # cocotb collects the imported tests, which then run again with the checks bound in
 from test_kl_jobq import (  # noqa: F401
     abort_in_each_state,
+    code_invalidate_at_arrival,
     completion_ring_full,
     cost_abort_in_each_state,
     cost_descriptor_checks,
