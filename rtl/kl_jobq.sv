@@ -635,12 +635,18 @@ module kl_jobq
   end
 
   // code use, for CODE_STATUS.BUSY after an INVALIDATE
+  // A descriptor that passed its code check counts from its arrival, a cycle before its job
+  // marks the code. Otherwise an INVALIDATE in the cycle of the check would leave the code
+  // neither valid nor BUSY for that cycle.
   always_comb begin
     code_in_use = '0;
     for (int unsigned job = 0; job < JOBS; job++) begin
       if (state_q[job] != JOB_FREE && uses_code_q[job]) begin
         code_in_use[code_q[job]] = 1'b1;
       end
+    end
+    if (arrive_valid && arrive_good) begin
+      code_in_use[arrive_desc.code] = 1'b1;
     end
   end
 
