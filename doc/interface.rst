@@ -625,7 +625,14 @@ Register accesses while R or B is held                Reads and writes are serve
                                                       after that one. An access accepted before it is
                                                       still answered
 W1C clear and hardware set of one bit in one cycle    The bit stays set
-SLOT_INVALIDATE while a job holds the slot            Applied when the job releases the slot
+SLOT_INVALIDATE while a job holds the slot            Applied when the job releases the slot. A job
+                                                      holds its slot from its dispatch, which falls
+                                                      between the last R beat of its descriptor and the
+                                                      first AR of its LLR fetch. An invalidate that acts
+                                                      in that interval is applied either before the
+                                                      dispatch, so that a COMBINE acts as NEW and leaves
+                                                      the slot valid, or at the release, so that it adds
+                                                      onto the slot and leaves it invalid
 INVALIDATE of a code that jobs use                    New descriptors get BAD_CODE at once, running jobs
                                                       finish, BUSY until the last one completes
 COMMIT while the code is valid or BUSY, or while      Refused with REASON 10, CODE_VALID and the code's
