@@ -443,7 +443,10 @@ decoder's context one block column word (16 VNs) at a time. VN v sits at
 buffer VN ``v - P``, or ``v - P - S`` from column K on, so the 16 VNs of a
 context word come from two neighbouring slot words turned by ``-P mod 16``
 or ``-(P + S) mod 16``. Because K is a multiple of 16, a context word never
-needs both turns. Punctured and shortened VNs are masked to 0.
+needs both turns. Punctured and shortened VNs are masked to 0. With P above
+16, a context word can lie wholly in the punctured part. It still takes its
+two reads, and both slot words are clamped to word 0 of the job's slot, so
+every read stays inside that slot.
 
 ==================  ==========================================  ==================
 Memory              Contents                                    Size

@@ -224,9 +224,11 @@ module kl_ratematch_softbuf
   assign first_u = signed_vn_t'(first_vn_q) - signed_vn_t'(punct_q)
       - (info_group ? signed_vn_t'(0) : signed_vn_t'(shorten_q));
   assign low_index = first_u >>> LaneBits;
+  // Both words are clamped into the slot, because a group that lies wholly in the
+  // punctured part still reads the RAM, although all of its lanes are masked.
   assign low_word = low_index < 0 ? '0 : SlotWordBits'(low_index);
   assign high_word = low_index + signed_vn_t'(1) >= signed_vn_t'(SlotWords)
-      ? SlotWordBits'(SlotWords - 1) : SlotWordBits'(low_index + signed_vn_t'(1));
+      ? SlotWordBits'(SlotWords - 1) : low_index < 0 ? '0 : SlotWordBits'(low_index + signed_vn_t'(1));
   assign last_group = col_q == COL_BITS'(nb_q - 1'b1) && col_word_q == ColWordBits'(col_words_q - 1'b1);
 
   always_comb begin
