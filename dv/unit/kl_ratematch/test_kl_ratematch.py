@@ -626,6 +626,43 @@ async def load_kind(dut):
     bench.report()
 
 
+@cocotb.test(timeout_time=1_000_000 * CLK_NS, timeout_unit="ns")
+async def punctured_groups(dut):
+    """Groups wholly in the punctured part (P over 16) read only their own slot, also on slot 31."""
+    rng = random.Random(seed() + 12)
+    punctured = [variant("n384_r56", 17, 0, (0, 0, 0, 0)), variant("n192_r12", 33, 0, (0, 301, 611, 900)),
+                 variant("n384_r56", 40, 9, (0, 500, 1001, 1999))]
+    table = code_set() + punctured
+    bench = Bench(dut, rng, table)
+    await bench.start()
+    slot_words = 384 // LANES
+    reads = []
+
+    async def watch_slot_reads():
+        ram = dut.u_softbuf.u_slots
+        while True:
+            await FallingEdge(dut.clk)
+            if int(ram.en.value) and not int(ram.we.value):
+                reads.append(int(ram.addr.value))
+
+    cocotb.start_soon(watch_slot_reads())
+    number = 0
+    for code_index in range(len(table) - len(punctured), len(table)):
+        code = table[code_index]
+        # NEW and COMBINE on the last slot, then a NEW on the slot below it
+        for rv, slot, combine, e_bits in [(0, 31, 0, code.buf_len), (2, 31, 1, rng.randrange(1, 9217)),
+                                          (0, 30, 0, code.buf_len)]:
+            reads.clear()
+            await bench.run_load(make_job(bench, number, code_index, rv, slot, combine, number % 3, e_bits))
+            first = slot * slot_words
+            last = first + slot_words - 1
+            outside = sorted({address for address in reads if not first <= address <= last})
+            bench.check(not outside, f"{code.name} slot {slot}: soft buffer words {outside} read, "
+                                     f"outside words {first} to {last}")
+            number += 1
+    bench.report()
+
+
 # transmit path
 class Transmit:
     def __init__(self, bench):
