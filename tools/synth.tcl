@@ -243,6 +243,24 @@ foreach unit $units {
   lappend details "" $unit {*}[path_lines $paths]
 }
 
+# Port paths, which the unit budgets of the SDC split between two units
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set port_groups [list \
+  "input to register" inputs_to_registers [list -from $data_inputs -to [all_registers -data_pins]] \
+  "register to output" registers_to_outputs [list -from [all_registers -clock_pins] -to [all_outputs]] \
+  "input to output" inputs_to_outputs [list -from $data_inputs -to [all_outputs]]]
+set port_lines {}
+foreach {title name options} $port_groups {
+  set file [file join $reports $name.txt]
+  report_checks {*}$options -path_count 10 > $file
+  set paths [read_paths $file]
+  if {[llength $paths] == 0} {
+    lappend port_lines "" $title "      none"
+    continue
+  }
+  lappend port_lines "" $title {*}[path_lines $paths]
+}
+
 set worst [path_lines [read_paths [file join $reports worst.txt]]]
 set heading [format "%10s  %6s  %-26s %s" "slack" "levels" "unit" "start -> end"]
 
@@ -266,6 +284,10 @@ puts $report ""
 puts $report "Worst ten endpoints of each unit"
 puts $report $heading
 puts $report [join $details "\n"]
+puts $report ""
+puts $report "Worst ten paths through the ports"
+puts $report $heading
+puts $report [join $port_lines "\n"]
 close $report
 
 puts [format "worst setup slack of %s: %.1f ps, path report in %s" $top $slack [file join $out path_report.txt]]
