@@ -21,10 +21,10 @@ export POST_MACRO_PLACE_TCL = $(SYN_DIR)macro_snap.tcl
 export GDS_ALLOW_EMPTY = fake.*
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)final_checks.tcl
 
-# The repair after the clock tree runs in the hook, once the SDC's virtual clock has
-# the tree's latency
+# The repair after the clock tree runs in the hook, once the port delays refer to the
+# registers that the tree reaches first and last
 export SKIP_CTS_REPAIR_TIMING = 1
-export POST_CTS_TCL = $(SYN_DIR)virtual_latency.tcl
+export POST_CTS_TCL = $(SYN_DIR)port_reference.tcl
 
 # Pins on every track, because kl_regs alone has more ports than a die of its
 # area has places for at every second track

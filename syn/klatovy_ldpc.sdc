@@ -1,40 +1,54 @@
 # Timing constraints of klatovy_ldpc and of its units built alone, times in ps
 set clock_period 2222
-set io_max [expr {0.25 * $clock_period}]
-set io_min 20
+
+# Unit budgets. The maximum delays add up to the period, so a path from a register of
+# one unit to a register of another meets the clock when both layouts meet theirs. The
+# minimum delays are each other's negative: the sender holds an output for input_min
+# after the clock, and the receiver pads its inputs for the rest of its hold time.
+set input_max [expr {0.4 * $clock_period}]
+set output_max [expr {$clock_period - $input_max}]
+set input_min 20
+set output_min [expr {-$input_min}]
+
+# A path straight from an input to an output would spend both budgets, so it gets a
+# limit of its own beyond them. The top must find that time between the two neighbours.
+set feedthrough_max [expr {0.4 * $clock_period}]
+
+# Load of an output: the input pin of the buffer that drives every input (BUFx2, 0.51 fF
+# at SS) and 50 um of signal wire at 0.173 fF/um
+set output_load 9.2
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Input delays count from a virtual clock of the same period. In the chip a unit's
-# inputs come from registers on the same balanced tree, so once the unit's own tree is
-# built the layout gives this clock a source latency equal to the tree's insertion
-# delay at the slow corner. Against the ideal clock every input gained the tree's
-# latency in its setup check and was padded for hold with that much delay in buffers.
-# Synthesis has an ideal clock with no latency at any register, so this clock has none
-# there either, and the whole top is timed as before.
+# The port delays count from a virtual clock in synthesis and up to the clock tree. Once
+# the tree is built, port_reference.tcl moves them onto clk at the registers that the
+# tree reaches first and last.
 create_clock -name clk_virtual -period $clock_period
 
 set_clock_uncertainty -setup 40 [get_clocks {clk clk_virtual}]
 
-# Hold keeps a smaller margin. The 40 ps of setup covers jitter across a whole
-# period, while a hold check compares two edges of one clock cycle, so only the
-# skew left after the clock tree matters there. 10 ps keeps a guard over the
-# router's skew estimate without padding every short path with buffers.
+# On-chip variation of 5 %, on clock paths both ways and on data paths in hold checks.
+# The hold uncertainty covers the derate that the timer gives back on the part of the
+# tree that a port's reference register shares with the register checked against it.
+set_timing_derate -early 0.95
+set_timing_derate -late -clock 1.05
 set_clock_uncertainty -hold 10 [get_clocks {clk clk_virtual}]
 
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+# Every input but the clock, the reset of a unit included
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
-set_input_delay -max $io_max -clock clk_virtual $data_inputs
-set_input_delay -min $io_min -clock clk_virtual $data_inputs
+set_input_delay -max $input_max -clock clk_virtual $data_inputs
+set_input_delay -min $input_min -clock clk_virtual $data_inputs
 
-# Outputs keep the ideal clock. A latency holds for every corner, and the slow corner's
-# would ease their setup check and pad every output for hold at the fast corner.
-set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $io_min -clock clk [all_outputs]
+set_output_delay -max $output_max -clock clk_virtual [all_outputs]
+set_output_delay -min $output_min -clock clk_virtual [all_outputs]
+set_load $output_load [all_outputs]
 
-# rst_n only reaches asynchronous clear pins. In the chip it feeds kl_sync_reset,
-# whose two flops retime its release, and the synchronized reset is timed from them.
-# The delays below only give the port its minimum and maximum, which every port must have.
-set_input_delay -max $io_max -clock clk_virtual [get_ports rst_n]
-set_input_delay -min $io_min -clock clk_virtual [get_ports rst_n]
-set_false_path -from [get_ports rst_n]
+set_max_delay [expr {$clock_period + $feedthrough_max}] -from $data_inputs -to [all_outputs]
+
+# In the whole top rst_n reaches only the two flops of kl_sync_reset, which retime its
+# release. A unit gets the synchronized reset on rst_n and times it as data.
+set reset_synchronizer [get_cells -quiet u_reset.*]
+if {[llength $reset_synchronizer] > 0} {
+  set_false_path -from [get_ports rst_n] -to $reset_synchronizer
+}
