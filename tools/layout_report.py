@@ -75,12 +75,19 @@ def router_drc(log_dir):
     return counts[-1]
 
 
+CHECKS = {("max", False): "setup", ("min", False): "hold", ("max", True): "recovery", ("min", True): "removal"}
+
+
 def final_checks(report_dir):
-    """Slack per corner and check, ports without delays and unrouted nets."""
+    """Slack per corner and check, clock latency, ports without delays and unrouted nets."""
     path = report_dir / "6_final_checks.rpt"
     slacks = {}
     sections = set()
-    group_read = False
+    groups_read = set()
+    group = None
+    latency = {}
+    async_pins = None
+    async_checks = None
     ports = []
     unconstrained = 0
     unrouted = None
@@ -91,13 +98,28 @@ def final_checks(report_dir):
         header = re.fullmatch(r"corner (\w+) (max|min)", stripped)
         if header:
             section = (header[1], header[2])
-            group_read = False
+            group = None
+            groups_read = set()
             if section in sections:
                 raise ReportError(f"{where}: {stripped} appears twice")
             sections.add(section)
             continue
         if stripped == "port delays":
             section = "ports"
+            continue
+        counted = re.fullmatch(r"asynchronous pins (\d+)", stripped)
+        if counted:
+            async_pins = int(counted[1])
+            continue
+        enabled = re.fullmatch(r"recovery and removal checks (0|1)", stripped)
+        if enabled:
+            async_checks = enabled[1] == "1"
+            continue
+        arrival = re.fullmatch(r"clock latency (\w+) (\d+\.\d+) (\d+\.\d+)", stripped)
+        if arrival:
+            if arrival[1] in latency:
+                raise ReportError(f"{where}: {stripped} appears twice")
+            latency[arrival[1]] = (float(arrival[2]), float(arrival[3]))
             continue
         routed = re.fullmatch(r"unrouted nets (\d+)", stripped)
         if routed:
@@ -106,8 +128,11 @@ def final_checks(report_dir):
         if stripped == "" or set(stripped) == {"-"}:
             continue
         if isinstance(section, tuple):
-            if re.fullmatch(r"(max|min)_delay/(setup|hold) group \S+", stripped):
-                group_read = False
+            named = re.fullmatch(r"(max|min)_delay/(setup|hold) group (\S+)", stripped)
+            if named:
+                group = named[3]
+                if group in groups_read:
+                    raise ReportError(f"{where}: group {group} appears twice under corner {section[0]} {section[1]}")
                 continue
             if re.fullmatch(r"Required\s+Actual", stripped) or re.fullmatch(
                 r"Endpoint\s+Delay\s+Delay\s+Slack", stripped
@@ -116,11 +141,13 @@ def final_checks(report_dir):
             match = ENDPOINT_LINE.match(stripped)
             if match:
                 # one endpoint per path group, the worst of them counts
-                if group_read:
-                    raise ReportError(f"{where}: two endpoints in one group under corner {section[0]} {section[1]}")
-                group_read = True
+                if group is None or group in groups_read:
+                    raise ReportError(f"{where}: endpoint outside a group or second in its group")
+                groups_read.add(group)
+                check = CHECKS[(section[1], group == "asynchronous")]
+                key = (section[0], check)
                 slack = float(match["slack"])
-                slacks[section] = min(slack, slacks.get(section, slack))
+                slacks[key] = min(slack, slacks.get(key, slack))
                 continue
         elif section == "ports":
             if DELAY_WARNING.match(stripped):
@@ -133,33 +160,19 @@ def final_checks(report_dir):
                 ports.append(stripped)
                 continue
         raise ReportError(f"{where}: unparsed line: {stripped}")
+    if async_pins is None or async_checks is None:
+        raise ReportError(f"{path}: no count of asynchronous pins or no state of their checks")
+    if async_pins and not async_checks:
+        raise ReportError(f"{path}: recovery and removal checks were off")
     for corner in CORNERS:
-        for delay in ("max", "min"):
-            if (corner, delay) not in slacks:
-                raise ReportError(f"{path}: no {delay} slack at corner {corner}")
+        for check in ("setup", "hold") + (("recovery", "removal") if async_pins else ()):
+            if (corner, check) not in slacks:
+                raise ReportError(f"{path}: no {check} slack at corner {corner}")
+        if corner not in latency:
+            raise ReportError(f"{path}: no clock latency at corner {corner}")
     if unrouted is None:
         raise ReportError(f"{path}: no count of unrouted nets")
-    return slacks, ports, unconstrained, unrouted
-
-
-VIRTUAL_LATENCY = re.compile(
-    r"^set_clock_latency -source -(?P<edge>early|late) (?P<value>\d+\.\d+) \[get_clocks \{clk_virtual\}\]$"
-)
-
-
-def input_latency(results_dir):
-    """Source latency of the input delays' virtual clock, as the final SDC of the layout gives it."""
-    path = results_dir / "6_final.sdc"
-    found = {}
-    for line in read_text(path).splitlines():
-        if line.startswith("set_clock_latency"):
-            match = VIRTUAL_LATENCY.match(line.strip())
-            if not match or match["edge"] in found:
-                raise ReportError(f"{path}: unparsed line: {line.strip()}")
-            found[match["edge"]] = float(match["value"])
-    if set(found) != {"early", "late"}:
-        raise ReportError(f"{path}: no early and late source latency of clk_virtual")
-    return found["early"], found["late"]
+    return slacks, latency, async_pins, ports, unconstrained, unrouted
 
 
 def equivalence(unit_dir, unit, netlist):
@@ -285,7 +298,6 @@ def unit_row(build, unit):
     figure(["metrics"], lambda: flow_metrics(log_dir))
     figure(["hold"], lambda: hold_buffers(netlist))
     figure(["drc"], lambda: router_drc(log_dir))
-    figure(["latency"], lambda: input_latency(results_dir))
     figure(["checks"], lambda: final_checks(report_dir))
     figure(["equivalence", "equal"], lambda: equivalence(unit_dir, unit, netlist))
 
@@ -294,10 +306,12 @@ def unit_row(build, unit):
     row["routed"] = metrics and int(metrics["finish__design__instance__count__stdcell"])
     row["area"] = metrics and metrics["finish__design__instance__area"]
     checks = row.pop("checks")
-    slacks, ports, unconstrained, unrouted = checks or ({}, None, None, None)
+    slacks, latency, async_pins, ports, unconstrained, unrouted = checks or ({}, {}, None, None, None, None)
+    row["asynchronous pins"] = async_pins
     for corner in CORNERS:
-        row[f"setup {corner}"] = slacks.get((corner, "max"))
-        row[f"hold {corner}"] = slacks.get((corner, "min"))
+        row[f"latency {corner}"] = latency.get(corner)
+        for check in ("setup", "hold", "recovery", "removal"):
+            row[f"{check} {corner}"] = slacks.get((corner, check))
 
     misses = row["misses"]
     if unrouted:
@@ -305,7 +319,7 @@ def unit_row(build, unit):
     if row["drc"]:
         misses.append(f"{row['drc']} DRC violations")
     for corner in CORNERS:
-        for check in ("setup", "hold"):
+        for check in ("setup", "hold", "recovery", "removal"):
             slack = row[f"{check} {corner}"]
             if slack is not None and slack < 0:
                 misses.append(f"{check} at {corner}")
@@ -320,6 +334,9 @@ def unit_row(build, unit):
 
 def shown(text_of):
     def cell(row, key):
+        # a unit without asynchronous pins has no recovery or removal check
+        if row.get(key) is None and key.startswith(("recovery", "removal")) and row.get("asynchronous pins") == 0:
+            return "none"
         return "missing" if row.get(key) is None else text_of(row[key])
 
     return cell
@@ -327,17 +344,23 @@ def shown(text_of):
 
 COUNT = shown(lambda value: f"{value:,}")
 SLACK = shown(lambda value: f"{value:+.1f}")
+LATENCY = shown(lambda value: f"{value[0]:.1f} to {value[1]:.1f}")
 COLUMNS = [
     ("Unit", "unit", lambda row, key: row[key]),
     ("Synthesized cells", "synthesized", COUNT),
     ("Routed cells", "routed", COUNT),
     ("Hold buffers", "hold", COUNT),
     ("Area um²", "area", shown(lambda value: f"{value:,.1f}")),
-    ("Input latency", "latency", shown(lambda value: f"{value[0]:.1f} to {value[1]:.1f}")),
+    ("Latency WC", "latency WC", LATENCY),
+    ("Latency BC", "latency BC", LATENCY),
     ("Setup WC", "setup WC", SLACK),
     ("Setup BC", "setup BC", SLACK),
     ("Hold WC", "hold WC", SLACK),
     ("Hold BC", "hold BC", SLACK),
+    ("Recovery WC", "recovery WC", SLACK),
+    ("Recovery BC", "recovery BC", SLACK),
+    ("Removal WC", "removal WC", SLACK),
+    ("Removal BC", "removal BC", SLACK),
     ("DRC", "drc", COUNT),
     ("Routed netlist", "equivalence", shown(str)),
 ]
