@@ -36,10 +36,10 @@ export PLACE_DENSITY ?= 0.60
 
 # Per-unit settings, each with its reason
 
-# kl_layer_front has 17,086 pins with the second other message of weight-3 columns.
-# At 30 % the die edge has places for 13,100 of them, and it needs about 820 um.
+# kl_layer_front has 20,961 pins, which need a die perimeter of about 1,010 um with a pin
+# on every track. At 17 % its die has about 1,020 um.
 ifeq ($(DESIGN_NAME),kl_layer_front)
-export CORE_UTILIZATION = 17
+export CORE_UTILIZATION = 15
 endif
 
 # kl_dma at 45 % ended with 3 router DRC violations. At 40 % the RTL without the
@@ -64,10 +64,10 @@ ifeq ($(DESIGN_NAME),kl_regs)
 export MACRO_PLACE_HALO = 5 5
 endif
 
-# kl_layer_back has 25,752 pins with the second other message of weight-3 columns,
-# which need a die edge of about 1,240 um. At 19 % it has places for 21,712.
+# kl_layer_back has 29,635 pins, which need a die perimeter of 1,422 um with a pin on every
+# track. At 13 % its die has 1,367 um.
 ifeq ($(DESIGN_NAME),kl_layer_back)
-export CORE_UTILIZATION = 13
+export CORE_UTILIZATION = 11
 endif
 
 # Without a skew limit kl_layer_mem's 288 macros are clocked 330 ps before its registers,
