@@ -126,12 +126,28 @@ BASES = {
         "no_four_cycles": True,
         "kind": "tems", "offset": 5,
     },
+    # the smallest code of three block rows, for cheap jobs at the top level
+    "n96_r12": {
+        "z": 16, "nb": 6, "mb": 3,
+        "info_rows": [(0, 1), (1, 2), (0, 2)],
+        "punct": 0, "shorten": 0,
+        "distinct_parity": True,
+    },
 }
 
 # codes that reuse another's matrix under a new name, with the fields that change
 COPIES = {
     "t_n192_r12": ("n192_r12", {"kind": "tems"}),
+    "n384_r56_full": ("n384_r56", {"punct": 0, "shorten": 0}),
+    # more punctured symbols than one 16-VN group, so whole groups lie in the punctured part
+    "n96_r12_p17": ("n96_r12", {"punct": 17, "k0": [0, 0, 0, 0]}),
+    "n96_r12_p33": ("n96_r12", {"punct": 33, "k0": [0, 0, 0, 0]}),
 }
+
+# Codes that only the tests naming them load, from their own folder. A test that sweeps every
+# file of the main folder, such as one that commits or encodes every code, leaves them out.
+BY_NAME = ("n96_r12", "n384_r56_full", "n96_r12_p17", "n96_r12_p33")
+BY_NAME_DIR = "by_name"
 
 # refused for their check node: an accepted code's matrix under other CODE_CNP settings
 CHECK_NODE = 11
@@ -516,6 +532,7 @@ def main():
     args = parser.parse_args()
 
     args.out.mkdir(exist_ok=True)
+    (args.out / BY_NAME_DIR).mkdir(exist_ok=True)
     rng = np.random.default_rng(SEED)
     checks = np.random.default_rng(SEED + 1)
     legal = {}
@@ -530,7 +547,7 @@ def main():
         print(f"{name}: {source} with {changes}")
     for name, data in legal.items():
         check_with_galois(data, checks)
-        write(name, data, args.out)
+        write(name, data, args.out / BY_NAME_DIR if name in BY_NAME else args.out)
 
     refused = illegal_codes()
     for name, (source, changes, reason) in REFUSED_COPIES.items():
