@@ -336,6 +336,43 @@ an idle block that takes one more job at the end.
        first clock gives the synchronized reset a falling edge and every
        asynchronous clear acts before that clock, as the level does in
        silicon. Every seed passes on both simulators.
+   * - InvalidateDuringEncodeTest
+     - An encode of n384_r56_full (n384_r56 with P = S = 0) with E = 9,216,
+       and CODE_SEL and CODE_CTRL.INVALIDATE of its code written as soon as
+       its information-bit read (ID 2) is seen on the manager port. Output
+       write responses take 200 cycles. A second encode of the code is posted
+       on another ring after the INVALIDATE, and the code is committed again
+       once the first has completed.
+     - The first encode completes OK on the old code, with COMBINED,
+       ITERATIONS and SYNDROME_WEIGHT 0 in its record, and its output equals
+       the model and is a codeword by galois, which a noise-free decode then
+       confirms. While it runs CODE_STATUS reads BUSY (0x2) and its
+       CODE_VALID bit 0, and after its record CODE_STATUS reads 0. The second
+       encode completes BAD_CODE, and the new commit is accepted.
+   * - PuncturedLastSlotTest
+     - Decodes with E = L on HARQ slot 31 of n96_r12_p17 and n96_r12_p33
+       (Z = 16, nb = 6, mb = 3, k0 = 0), whose 17 and 33 punctured symbols
+       put whole 16-VN groups in the punctured part: a NEW at ITER 1, a
+       COMBINE of a second noisy copy of the same codeword at ITER 10, and a
+       NEW of the other code at ITER 1.
+     - Records, including ITERATIONS and SYNDROME_WEIGHT, and output bytes
+       against the model, and SLOT_VALID at the end. The RAM wrappers'
+       address checks must stay silent.
+   * - SlotInvalidateAtDispatchTest
+     - A COMBINE of n96_r12 (RV 1, E = L, ITER 1) onto valid slot 1, with a
+       memory latency of 4 cycles and no backpressure, and SLOT_INVALIDATE
+       of slot 1 accepted 3 to 30 cycles after the RING_HEAD write, one
+       offset per trial. The COMBINE takes its slot about 20 cycles after
+       RING_HEAD. After a trial that leaves the slot invalid, a COMBINE of
+       new LLRs makes it valid again.
+     - Each trial ends in one of the two legal orders. Either the COMBINE
+       acts as NEW and SLOT_VALID then shows the slot valid, or it adds onto
+       the slot and the slot reads invalid, and the record and output must
+       be those of the order that SLOT_VALID shows. The frames are drawn so
+       that the two orders give different records and outputs, and the
+       COMBINE after an invalid slot must act as NEW. Each descriptor has
+       exactly one record, every offset of the window is hit, and both
+       orders occur.
 
 The random tests take their seed from ``KL_SEED`` (default 1), and a run
 with another seed writes to ``build/top/<test>_seed<N>``.

@@ -13,10 +13,11 @@ from axi_checker import AxiChecker, _bit
 from axi_memory import KlMemory
 from env import GUARD_BYTES, CoverJobModel, KlEnv, ProtocolChecker
 from klmodel import code as codes
-from klmodel import job, ratematch
+from klmodel import channel, job, ratematch
+from klmodel.encoder import encode
 from klmodel.job import Completion, Descriptor, JobResult, Submission
 from sequences import AbortSeq, ReadSeq
-from stimulus import frame, llr_bytes, noise_free_llrs, random_info, sent_bits
+from stimulus import awgn_llrs, frame, llr_bytes, noise_free_llrs, random_info, sent_bits
 from top_tests import CLEAN_EBN0, TIMEOUT_US, KlBaseTest
 
 CODE_NAMES = ("n192_r12", "n288_r23", "n384_r13", "n384_r56")
@@ -26,6 +27,7 @@ ID_INFO = 2
 ID_CPL = 0
 ID_DECODED = 1
 ID_ENCODED = 2
+BY_NAME_CODES = codes.CODE_DIR / "by_name"
 
 
 class LiteWatch:
@@ -146,7 +148,7 @@ class ReleaseTest(KlBaseTest):
         return desc, canary
 
     def clean_decode(self, name="n192_r12", rv=0, **fields):
-        code = codes.load(name)
+        code = codes.load(name) if isinstance(name, str) else name
         _, word, _ = frame(code, rv, code.buf_len, CLEAN_EBN0, self.rng)
         data = llr_bytes(noise_free_llrs(sent_bits(code, rv, code.buf_len, word)), self.rng)
         return self.decode_descriptor(code, data, rv=rv, **fields)
@@ -210,7 +212,7 @@ class ReleaseTest(KlBaseTest):
         await self.wait_for_completions(count=len(self.env.scoreboard.records) + count)
 
     # closing check
-    async def idle_check(self, ring=0, slot=31):
+    async def idle_check(self, ring=0, slot=31, name="n192_r12"):
         env = self.env
         await self.wait_for_completions()
         await ClockCycles(env.dut.clk, 200)
@@ -223,7 +225,7 @@ class ReleaseTest(KlBaseTest):
             assert tail == state.head, f"ring {number}: RING_TAIL {tail}, RING_HEAD {state.head}"
         head = await self.read(job.CPL_HEAD)
         assert head == env.software.cpl_tail, f"CPL_HEAD {head}, software has taken up to {env.software.cpl_tail}"
-        await self.post(ring, [self.clean_decode(slot=slot, iter_limit=2)])
+        await self.post(ring, [self.clean_decode(name, slot=slot, iter_limit=2)])
         await self.wait_for_completions()
 
 
@@ -1383,3 +1385,196 @@ class RandomStartTest(ReleaseTest):
     async def body(self):
         await self.idle_check()
 
+
+class NamedCodeTest(ReleaseTest):
+    """A release test on codes of the folder that only the tests naming them load."""
+
+    code_names = ()
+    named_codes = ()
+    rings = (0,)
+
+    async def configure(self):
+        await super().configure(rings=self.rings)
+        self.codes = {}
+        for index, name in enumerate(self.named_codes):
+            code = codes.load(name, BY_NAME_CODES)
+            await self.program(index, code)
+            self.codes[name] = code
+
+    def noisy(self, name, ebn0_db, rv=0, word=None, **fields):
+        """A decode of a noisy codeword sent whole on one RV, a random one unless given."""
+        code = self.codes[name]
+        if word is None:
+            word = encode(code, random_info(code, self.rng))
+        bits = sent_bits(code, rv, code.buf_len, word)
+        data = llr_bytes(awgn_llrs(bits, ebn0_db, channel.rate(code, code.buf_len), self.rng), self.rng)
+        return self.decode_descriptor(code, data, rv=rv, **fields)
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class InvalidateDuringEncodeTest(NamedCodeTest):
+    """INVALIDATE of the code of an encode job just after the job's first read of information bits."""
+
+    named_codes = ("n384_r56_full",)
+    rings = (0, 1)
+    backpressure = 0.0
+    # the record waits for its output's responses, so the job stays in the block while we read CODE_STATUS
+    write_response_delay = 200
+
+    async def body(self):
+        env = self.env
+        code = self.codes["n384_r56_full"]
+        index = self.code_index[code.name]
+        info = random_info(code, self.rng)
+        desc, canary = self.encode_descriptor(code, info, 0, ratematch.MAX_E)
+        start = env.cycles.now
+        jobs = await self.post(0, [(desc, canary)])
+        expected = jobs[0].results[0].record
+        assert expected.status == job.OK, f"the model ends the encode with {expected}"
+
+        while self.first_ar(ID_INFO, start) is None:
+            await RisingEdge(env.dut.clk)
+        info_read = self.first_ar(ID_INFO, start)
+        await self.write_at(info_read + 1, job.CODE_SEL, index)
+        invalidate = await self.write_at(env.cycles.now, job.CODE_CTRL, job.CODE_INVALIDATE)
+        env.model.table.invalidate(index)
+        self.logger.info(f"information read at cycle {info_read}, INVALIDATE at cycle {invalidate}")
+
+        status = await self.read(job.CODE_STATUS)
+        valid = await self.read(job.CODE_VALID)
+        assert self.first_aw(ID_CPL, start) is None, "the encode wrote its record before CODE_STATUS was read"
+        assert status == 0x2, f"CODE_STATUS {status:#x} with the encode still running, expected BUSY (0x2)"
+        assert not valid >> index & 1, f"CODE_VALID {valid:#x} after INVALIDATE"
+
+        # descriptors read after the INVALIDATE are refused at once
+        late = await self.post(1, [self.encode_descriptor(code, info, 1, code.buf_len)])
+        assert late[0].results[0].record.status == job.BAD_CODE
+
+        await self.wait_for_completions()
+        record = next(record for record in env.scoreboard.records if record.tag == desc.tag)
+        wanted = Completion(tag=desc.tag, ring=0, status=job.OK, index=jobs[0].submission.index)
+        assert record.without_phase() == wanted, f"encode record {record}, expected {wanted}"
+        status = await self.read(job.CODE_STATUS)
+        assert status == 0, f"CODE_STATUS {status:#x} once the encode has completed, expected 0"
+
+        # the code can be committed again once BUSY has cleared
+        await self.program(index, code)
+        await self.decode_sent_codewords([(info, jobs[0])])
+        await self.idle_check(name=code)
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class PuncturedLastSlotTest(NamedCodeTest):
+    """Decodes on HARQ slot 31 of codes with 17 and 33 punctured symbols, more than one 16-VN group."""
+
+    named_codes = ("n96_r12_p17", "n96_r12_p33")
+    slot = 31
+
+    async def body(self):
+        # a second copy of the same codeword is combined onto the first
+        code = self.codes["n96_r12_p17"]
+        word = encode(code, random_info(code, self.rng))
+        runs = (("n96_r12_p17", word, 0, 1), ("n96_r12_p17", word, 1, 10), ("n96_r12_p33", None, 0, 1))
+        for name, sent, combine, iter_limit in runs:
+            code = self.codes[name]
+            assert code.punct > code.z and code.shorten == 0
+            jobs = await self.post(0, [self.noisy(name, 2.0, word=sent, slot=self.slot, combine=combine,
+                                                  iter_limit=iter_limit)])
+            await self.wait_for_completions()
+            record = self.env.scoreboard.records[-1]
+            self.logger.info(f"{name} combine {combine}: record {record}, model {jobs[0].results[0].record}")
+
+        valid = await self.read(job.SLOT_VALID)
+        assert valid == self.env.model.harq.valid_mask(), f"SLOT_VALID {valid:#010x}"
+        await self.idle_check(slot=self.slot - 1, name=self.codes["n96_r12_p33"])
+
+
+@pyuvm.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+class SlotInvalidateAtDispatchTest(NamedCodeTest):
+    """SLOT_INVALIDATE swept cycle by cycle across the dispatch of a COMBINE onto a valid slot."""
+
+    named_codes = ("n96_r12",)
+    backpressure = 0.0
+    read_latency = 4
+    slot = 1
+    ebn0 = 1.5
+    # The COMBINE takes its slot about 20 cycles after RING_HEAD with this memory. The register
+    # master sends the two writes one after the other, so the invalidate lands 3 cycles after the
+    # head at the earliest.
+    window = range(3, 31)
+
+    def combine_item(self, rv):
+        return self.noisy("n96_r12", self.ebn0, rv=rv, slot=self.slot, combine=1, iter_limit=1)
+
+    def two_orders(self, index):
+        """A COMBINE whose record and output differ between the two legal orders, and each order's model.
+
+        Keyed by the slot's valid bit afterwards: 1 when the invalidate came first and the COMBINE
+        acted as NEW, 0 when the COMBINE added onto the slot and the invalidate followed."""
+        for _ in range(20):
+            desc, canary = self.combine_item(1)
+            submission = Submission(0, index, desc)
+            first = self.env.model.fork()
+            first.harq.invalidate(self.slot)
+            as_new = first.run(submission)
+            second = self.env.model.fork()
+            combined = second.run(submission)
+            second.harq.invalidate(self.slot)
+            if as_new.record != combined.record and as_new.output[1] != combined.output[1]:
+                return submission, canary, {1: (first, as_new), 0: (second, combined)}
+        raise AssertionError("no frame among 20 gives different results in the two orders")
+
+    async def trial(self, offset):
+        env = self.env
+        state = env.software.rings[0]
+        submission, canary, orders = self.two_orders(state.head)
+        desc = submission.descriptor
+        env.memory.write(state.base + job.DESC_BYTES * state.head, desc.pack())
+        env.monitor.stage(0, state.head, desc)
+        state.head = (state.head + 1) % (1 << state.size_log2)
+        records = len(env.scoreboard.records)
+
+        target = env.cycles.now + self.lite_latency + 4
+        head = cocotb.start_soon(self.write_at(target, job.RING_HEAD, state.head))
+        invalidate = cocotb.start_soon(self.write_at(target + offset, job.SLOT_INVALIDATE, self.slot))
+        head_cycle = await head
+        gap = await invalidate - head_cycle
+
+        await self.completions(1)
+        new = env.scoreboard.records[records:]
+        assert len(new) == 1 and new[0].tag == desc.tag, f"offset {gap}: records {[str(record) for record in new]}"
+        valid = (await self.read(job.SLOT_VALID)) >> self.slot & 1
+        model, result = orders[valid]
+        if new[0].without_phase() != result.record.without_phase():
+            self.order_errors.append(f"offset {gap}: slot valid {valid} afterwards, record {new[0]}, "
+                                     f"that order gives {result.record}, the other {orders[1 - valid][1].record}")
+        item = self.expected_job(submission, canary)
+        item.results.append(result)
+        env.scoreboard.expect([item])
+        env.model.harq = model.harq
+        self.logger.info(f"SLOT_INVALIDATE {gap:+d} cycles from RING_HEAD: "
+                         f"{'acted as NEW, slot valid' if valid else 'combined, slot invalid'}")
+        return gap, valid
+
+    async def body(self):
+        self.order_errors = []
+        await self.post(0, [self.noisy("n96_r12", self.ebn0, slot=self.slot, iter_limit=1)])
+        await self.wait_for_completions()
+
+        # the slot state after a trial is also checked by the next COMBINE, which acts as NEW on an invalid slot
+        outcomes = {}
+        for offset in self.window:
+            gap, valid = await self.trial(offset)
+            outcomes.setdefault(gap, set()).add(valid)
+            if not valid:
+                await self.post(0, [self.combine_item(0)])
+                await self.wait_for_completions()
+
+        self.logger.info(f"slot valid afterwards by offset: {sorted(outcomes.items())}")
+        assert not self.order_errors, (
+            f"{len(self.order_errors)} records disagree with SLOT_VALID, first: {self.order_errors[0]}")
+        missing = [offset for offset in self.window if offset not in outcomes]
+        assert not missing, f"no SLOT_INVALIDATE landed at these offsets from RING_HEAD: {missing}"
+        seen = set().union(*outcomes.values())
+        assert seen == {0, 1}, f"the sweep did not straddle the dispatch, slot valid afterwards always {seen}"
+        await self.idle_check(name=self.codes["n96_r12"])

@@ -65,6 +65,18 @@ def test_descriptor_error_then_flush():
     run("DescErrorThenFlushTest")
 
 
+def test_invalidate_during_encode():
+    run("InvalidateDuringEncodeTest")
+
+
+def test_punctured_decode_on_last_slot():
+    run("PuncturedLastSlotTest")
+
+
+def test_slot_invalidate_at_combine_dispatch():
+    run("SlotInvalidateAtDispatchTest")
+
+
 # the seed sets the random start state of every register as well as the stimulus
 @pytest.mark.parametrize("seed", (2, 3, 4, 5))
 def test_random_start_state(seed):
