@@ -361,7 +361,7 @@ an idle block that takes one more job at the end.
    * - SlotInvalidateAtDispatchTest
      - A COMBINE of n96_r12 (RV 1, E = L, ITER 1) onto valid slot 1, with a
        memory latency of 4 cycles and no backpressure, and SLOT_INVALIDATE
-       of slot 1 accepted 3 to 30 cycles after the RING_HEAD write, one
+       of slot 1 accepted 3 to 28 cycles after the RING_HEAD write, one
        offset per trial. The COMBINE takes its slot about 20 cycles after
        RING_HEAD. After a trial that leaves the slot invalid, a COMBINE of
        new LLRs makes it valid again.

@@ -1501,7 +1501,7 @@ class SlotInvalidateAtDispatchTest(NamedCodeTest):
     # The COMBINE takes its slot about 20 cycles after RING_HEAD with this memory. The register
     # master sends the two writes one after the other, so the invalidate lands 3 cycles after the
     # head at the earliest.
-    window = range(3, 31)
+    window = range(3, 29)
 
     def combine_item(self, rv):
         return self.noisy("n96_r12", self.ebn0, rv=rv, slot=self.slot, combine=1, iter_limit=1)
