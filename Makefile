@@ -13,6 +13,8 @@ include syn/macros.mk
 include tools/tools.mk
 
 PYTEST := python3 -m pytest
+# the slowest tests of each run, to see where the time of CI goes
+PYTEST_DURATIONS := --durations=20
 TESTS ?= dv
 VERILATOR_LINT := verilator --lint-only -Wall lint/verilator.vlt --top-module $(TOP)
 SLANG_LINT := slang --top $(TOP) --quiet
@@ -43,7 +45,7 @@ TEST_START := $(BUILD)/test.start
 test:
 	mkdir -p $(BUILD)
 	touch $(TEST_START)
-	$(PYTEST) -n $(PYTEST_JOBS) -m "not slow and not verilator" $(CI_TARGET) $(TESTS)
+	$(PYTEST) $(PYTEST_DURATIONS) -n $(PYTEST_JOBS) -m "not slow and not verilator" $(CI_TARGET) $(TESTS)
 
 # The long tests: the 200-frame acceptance run, the throughput run, the rest of the top level,
 # and the unit testbenches that have a run forced onto Verilator
@@ -70,7 +72,7 @@ coverage:
 	rm -rf $(COVERAGE_DIR)
 	mkdir -p $(COVERAGE_DIR)
 	touch $(COVERAGE_DIR)/start
-	KL_SIM=verilator $(PYTEST) -n $(PYTEST_JOBS) -m "not slow and not verilator" $(CI_TARGET) $(TESTS)
+	KL_SIM=verilator $(PYTEST) $(PYTEST_DURATIONS) -n $(PYTEST_JOBS) -m "not slow and not verilator" $(CI_TARGET) $(TESTS)
 	files=$$(find $(BUILD) -name coverage.dat -newer $(COVERAGE_DIR)/start); \
 	if [ -z "$$files" ]; then echo "coverage: no coverage data was written"; exit 1; fi; \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$files
