@@ -1,8 +1,9 @@
 // Pricing lane of the extra column, shared by two etas with the same top bit. At each scan step
 // it gets the list of eta1 and that of eta1 XOR eta for the eta it serves, the low eta while
 // eta1 has the top bit clear and the high eta while it is set, and prices the pair once for Q
-// and once without the served eta's e1 for R. Which entries a price takes is worked out a step
-// early from the scan register's next state, so the broadcast list only feeds the sums.
+// and once without the served eta's e1 for R. A step ahead, from the scan register's next
+// state, we work out which entries each price takes and register the sums of every two
+// entries, so the pricing stage only selects registered sums and compares two of them.
 module kl_tems_lane
   import kl_pkg::*;
   import kl_tems_pkg::*;
@@ -14,7 +15,9 @@ module kl_tems_lane
     input  kl_sym_t         next_eta1,
     input  kl_tems_edge_t   low_e1,
     input  kl_tems_edge_t   high_e1,
+    /* verilator lint_off UNUSEDSIGNAL */  // the current lists give only their edges
     input  kl_tems_minima_t list1,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  kl_tems_minima_t low_list,
     input  kl_tems_minima_t high_list,
     input  kl_tems_minima_t next_list1,
@@ -52,10 +55,13 @@ module kl_tems_lane
   kl_tems_minima_t next_list2;
   kl_tems_edge_t next_e1;
   logic high_q;
+  /* verilator lint_off UNUSEDSIGNAL */
   kl_tems_minima_t list2;
+  /* verilator lint_on UNUSEDSIGNAL */
   kl_tems_key_t sum[Slots][Slots];
   kl_tems_edge_t edge1[Slots];
   kl_tems_edge_t edge2[Slots];
+  kl_tems_key_t sum_q[Slots][Slots];
   choice_t q_choice_q;
   choice_t r_choice_q;
   kl_tems_price_t q_price_q;
@@ -88,22 +94,21 @@ module kl_tems_lane
     return choice;
   endfunction
 
-  // Price of the pair from the entries that the choice takes from the two lists. The sums of
-  // every two entries are formed beforehand, so the choice only selects them. List 1 is the
-  // list of a for the low eta and that of b for the high eta, so an equal cross sum goes to
-  // cross1 only for the low eta. An absent price keeps its path, which no output then uses.
+  // List 1 is the list of a for the low eta and that of b for the high eta, so an equal cross
+  // sum goes to cross1 only for the low eta. An absent price keeps its path, which no output
+  // then uses.
   function automatic kl_tems_price_t price_pair(choice_t choice);
     kl_tems_price_t result;
     kl_tems_key_t   cross1;
     kl_tems_key_t   cross2;
     kl_tems_edge_t  first1;
     kl_tems_edge_t  first2;
-    cross1 = sum[choice.pick1.first][choice.pick2.second];
-    cross2 = sum[choice.pick1.second][choice.pick2.first];
+    cross1 = sum_q[choice.pick1.first][choice.pick2.second];
+    cross2 = sum_q[choice.pick1.second][choice.pick2.first];
     first1 = edge1[choice.pick1.first];
     first2 = edge2[choice.pick2.first];
     if (choice.split) begin
-      result.key  = sum[choice.pick1.first][choice.pick2.first];
+      result.key  = sum_q[choice.pick1.first][choice.pick2.first];
       result.path = '{first1, first2};
     end else if ({cross1, high_q} <= {cross2, 1'b0}) begin
       result.key  = cross1;
@@ -120,7 +125,27 @@ module kl_tems_lane
   assign next_list2 = next_high ? next_high_list : next_low_list;
   assign next_e1 = next_high ? high_e1 : low_e1;
 
-  // choices of the next step
+  // Sums of every two entries of the next step, absent when either is. The third entries
+  // together are never priced.
+  always_comb begin
+    for (int first = 0; first < Slots; first++) begin
+      for (int second = 0; second < Slots; second++) begin
+        sum[first][second] = '1;
+      end
+    end
+    for (int first = 0; first < MINIMA; first++) begin
+      for (int second = 0; second < MINIMA; second++) begin
+        if (32'(next_list1.count) > first && 32'(next_list2.count) > second &&
+            (first < MINIMA - 1 || second < MINIMA - 1)) begin
+          sum[first][second] =
+              add_costs(next_list1.entry[first].cost, next_list2.entry[second].cost);
+        end
+      end
+    end
+  end
+
+  // Choices and sums of the next step. The entries of sum that are always absent are
+  // constants, and synthesis drops their registers.
   always_ff @(posedge clk) begin
     if (enable) begin
       high_q <= next_high;
@@ -134,27 +159,12 @@ module kl_tems_lane
           without(
               next_list2, next_e1)
       );
+      sum_q <= sum;
     end
   end
 
-  // Sums of every two entries, absent when either is. The third entries together are never priced.
+  // edges of the current step
   assign list2 = high_q ? high_list : low_list;
-
-  always_comb begin
-    for (int first = 0; first < Slots; first++) begin
-      for (int second = 0; second < Slots; second++) begin
-        sum[first][second] = '1;
-      end
-    end
-    for (int first = 0; first < MINIMA; first++) begin
-      for (int second = 0; second < MINIMA; second++) begin
-        if (32'(list1.count) > first && 32'(list2.count) > second &&
-            (first < MINIMA - 1 || second < MINIMA - 1)) begin
-          sum[first][second] = add_costs(list1.entry[first].cost, list2.entry[second].cost);
-        end
-      end
-    end
-  end
 
   always_comb begin
     for (int position = 0; position < Slots; position++) begin
