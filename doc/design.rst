@@ -1092,14 +1092,36 @@ Which entries a price takes (the first two of a list, or those left after
 removing e1, and whether the first entries lie on different edges) depends
 only on edges. It is worked out one step early from the register's next state,
 together with the eta that the lane serves next, which is given by the top bit
-of the next eta1. The broadcast list of eta1 then only feeds the eight sums of
-each lane, and the choice selects among them.
+of the next eta1. The lane forms the eight sums of every two entries from the
+same next state, with the third entries together left out, and registers them
+beside the choices. The pricing stage then selects registered sums by the
+choice, compares the two cross sums and takes the path's edges from the
+current lists, so the broadcast list of eta1 feeds no adder in that stage.
+This relies on every priced step following a swap, because the choices and
+sums are taken from the swapped register in the cycle before. A lane holds
+these registers:
+
+=================  ====  ==================================================
+Register           Bits  Contents
+=================  ====  ==================================================
+``high_q``         1     the high eta is served in this step
+``q_choice_q``     9     entries of the Q price, split flag and two picks
+``r_choice_q``     9     entries of the R price, without the served e1
+``sum_q``          72    the eight sums of the step, 9 bits each
+``q_price_q``      19    Q price of the step, key and path
+``r_price_q``      19    R price of the step
+=================  ====  ==================================================
+
+Synthesis keeps 116 of these 148 bits. The picks of ``q_choice_q`` are
+constants, ``r_choice_q`` needs five bits, and ``high_q`` is merged with the
+bit of the column's eta1 register that it copies.
 
 =============  =========================================================
 Scan cycle     Action
 =============  =========================================================
 16 dc + 1      scan register loaded, every eta takes c1, e1 and c2, Q = c1
-16 dc + 1 + s  swap along the lowest set bit of s (s = 1 to 63)
+16 dc + 1 + s  swap along the lowest set bit of s (s = 1 to 63), choices
+               and sums of step s registered in every lane
 16 dc + 2 + s  step s priced in every lane
 16 dc + 3 + s  price of step s compared with the running best
 16 dc + 67     z and beta move to the output set
@@ -1207,26 +1229,28 @@ Size and timing
 ^^^^^^^^^^^^^^^
 
 Synthesized alone at the slow corner (``make synth-tems``), one engine meets
-450 MHz with 168 ps to spare. Its worst path is a lane's price, from the
-registered choice through the sums and the compare to the price register. The
-sequencer, synthesized alone with ``make synth-tems_sched``, has 148 registers
-and +1,081.9 ps of slack.
+450 MHz with 555 ps to spare. Its worst path runs from the command register's
+swap dimension through the swap of the scan register into a lane's sums (21
+levels). A lane's price, from the registered choice through the selection of
+the sums and the compare to the price register, has 953 ps to spare (18
+levels). The sequencer, synthesized alone with ``make synth-tems_sched``, has
+148 registers and +1,081.9 ps of slack.
 
 ==============  =========  =================================================
 Unit            Registers  Main parts
 ==============  =========  =================================================
 kl_tems_min     2,820      minima table (63 x 41 bits), z, beta
-kl_tems_xcol    8,674      scan register (64 x 41 bits), 63 column states,
+kl_tems_xcol    10,978     scan register (64 x 41 bits), 63 column states,
                            32 pricing lanes, z and beta
 kl_tems_out     4,609      output set (63 x 57 bits), sort and merge
 kl_tems         34         command register
 ==============  =========  =================================================
 
-The whole engine has 82,058 cells and 16,137 registers. In the extra column
-the column states hold the most, 4,473 registers or 71 an eta: c1, e1 and c2,
-and Q and R, each with its cost, a and path. The scan register holds 2,624
-and the pricing lanes 1,414, about 44 a lane for the two prices in flight, the
-choices of the next step and the served eta. z and beta of the row take 150.
+The whole engine has 86,705 cells, 18,441 registers and 12,586.3 um². In the
+extra column the column states hold the most, 4,473 registers or 71 an eta:
+c1, e1 and c2, and Q and R, each with its cost, a and path. The pricing lanes
+hold 3,718, about 116 a lane, of which 72 are the registered sums. The scan
+register holds 2,624, and z and beta of the row take 150.
 
 The lanes' choices and prices, the eta1 registers of the column and the
 column states' updates are held while no row is in the extra column (from the

@@ -209,9 +209,9 @@ costs by the plan.
 | Top-level cover points of `doc/test_plan.rst` | every point hit | 70 of 70 (38 of release 1.0, 21 of the histograms, 4 of weight-3 codes, 7 of T-EMS) in the 38 top-level runs of `make ci` | `make coverage` in `make ci` (the 2-core `.ci/run` below) |
 | Proofs (formal/README.rst) | every job decided | 35 of 35 pass (3,207 process seconds), among them the T-EMS minima table (cost order and three different edges after every write, full size), the engine's sequencer, the shared ports of the reservation, the T-EMS output times, EMS and T-EMS rows mixed on the CNP's output port (by induction at weights 3 and 4 and a lead of 1 cycle) and the T-EMS sequencer behind the reservation with EMS rows between (weights 3 to 6, lead of 32), the pass scheduler with T-EMS rows at 270 cycles, and the CNP scheduler's ECN units each started twice within 87 cycles (`kl_cnp_sched_reach`). Every job's checks are counted after its read | `make formal` in `make ci` (the 2-core `.ci/run` below) |
 | Mutants, 47 deliberate one-line test bugs | every row killed or proved equivalent, at most two waived | 36 killed, 11 proved equivalent with eqy from reset, none waived; 12 rows drawn from the T-EMS engine files and the CNP reservation (8 killed by the kl_cnp T-EMS testbench, 4 equivalent); M37 left the table, because its line is gone since the pass scheduler's timing change | `make mutants` (proofs by `python3 dv/mutants/equiv.py MNN`) |
-| Whole top, worst setup slack at the slow corner, ideal clock, on this RTL | 0 ps or more | This RTL: −23.4 ps, missed (58 endpoints below zero, total −707.0 ps): 55 in the T-EMS extra column's pricing lanes (`scan_q` to `r_price_q`) and 3 in the DMA write port's offer (`plan_active_q` to `offer_q`), both logic that this change left as it was. 2,411,943 cells, 506,329 registers, 1,110 macros (480 of them context tiles), 463,009.3 um². The first run on this RTL missed by 120.8 ps in the DMA write port, whose length had grown to 17 bits, and the port went back to 16-bit lengths in the RTL | `make synth` |
+| Whole top, worst setup slack at the slow corner, ideal clock, on this RTL | 0 ps or more | This RTL before the pricing lanes registered their sums, not run again since: −23.4 ps, missed (58 endpoints below zero, total −707.0 ps): 55 in the T-EMS extra column's pricing lanes (`scan_q` to `r_price_q`) and 3 in the DMA write port's offer (`plan_active_q` to `offer_q`), both logic that this change left as it was. 2,411,943 cells, 506,329 registers, 1,110 macros (480 of them context tiles), 463,009.3 um². The first run on this RTL missed by 120.8 ps in the DMA write port, whose length had grown to 17 bits, and the port went back to 16-bit lengths in the RTL | `make synth` |
 | Whole top, worst setup slack at the slow corner, ideal clock, on the trellis-EMS release's RTL | 0 ps or more | +14.5 ps in kl_ratematch, no endpoint below zero (2,519,653 cells, 538,529 registers, 630 macros, 443,447.5 um²): against the weight-3 release 104.1 % more cells, 93.1 % more registers and 74.6 % more area, almost all of it in the 16 T-EMS engines. The changed units' least margins are the CNP +96.7 ps (a pricing lane of the extra column), kl_layer +156.4, kl_jobq +294.8 and kl_regs +370.5 ps. The first run on this RTL missed by 40.3 ps in the pass scheduler, which was fixed in the RTL | `make synth` |
-| T-EMS units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | kl_tems (one lane's engine) +168.2 ps (82,058 cells, 16,137 registers, 11,714 um², against 97,357 cells, 17,488 registers and 13,436 um² before the shared pricing lanes); kl_tems_sched +1,081.9 ps (654 cells, 148 registers); of the units changed for T-EMS: kl_cnp_sched +441 ps (3,225 cells), kl_layer_sched +243.6 ps after its timing change, kl_layer_back +353.3, kl_layer_front +387.1, kl_layer_jobs +310.0, kl_regs +403.5, kl_jobq +283.9 ps | `make synth-tems`, `make synth-<unit>` |
+| T-EMS units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | kl_tems (one lane's engine) +555.1 ps (86,705 cells, 18,441 registers, 12,586 um², against +168.2 ps, 82,058 cells, 16,137 registers and 11,714 um² before the lanes registered their sums, and 97,357 cells, 17,488 registers and 13,436 um² before the shared pricing lanes); kl_tems_sched +1,081.9 ps (654 cells, 148 registers); of the units changed for T-EMS: kl_cnp_sched +441 ps (3,225 cells), kl_layer_sched +243.6 ps after its timing change, kl_layer_back +353.3, kl_layer_front +387.1, kl_layer_jobs +310.0, kl_regs +403.5, kl_jobq +283.9 ps | `make synth-tems`, `make synth-<unit>` |
 | Units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | This RTL, the units changed for symbol costs: kl_layer_mem +211.0 ps (its contexts +445.8 ps, 912 macros), kl_layer_front +311.2, kl_layer_back +393.0, kl_ratematch +237.7 (its new cost path +661.9), kl_dma +201.5, kl_jobq +263.9 and kl_regs +331.2 ps. On the weight-3 release, every unit met. Of the units changed for weight-3 codes: kl_layer_sched +210, kl_layer_back +330, kl_layer_front +419, kl_regs +514, kl_vnu_msg +939.1, kl_vnu_dec +1,029.0 and kl_enc +226.6 ps; the unchanged units as in release 1.0 (kl_dma +36.0 ps the least) | `make synth-<unit>` (run by `make pnr`) |
 | Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units, and the T-EMS engine and its sequencer | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | all 23 units laid out on the final RTL and read by `make pnr-report` in one build folder. 22 meet every target, among them kl_tems (91,393 routed cells, 12,351.7 um², setup +548.4 ps at WC, hold +14.1 ps at BC) and the four units not laid out since the weight-3 release (kl_vnu_msg, kl_vnu_dec, kl_layer_front, kl_layer_back); least margins +245.2 ps setup at WC (kl_layer_jobs) and +4.2 ps hold at BC (kl_dma) among them. kl_ratematch misses with 3 DRC violations at one macro pin after its second layout (+682.4 ps setup at WC, +2.0 ps hold at BC), so `make pnr-report` exits 2 over the 23 and 0 over the other 22 (Known issues) | `make pnr PNR_UNIT=<unit>`, `make pnr-report` |
 | Routed netlists against their RTL | equivalent | all 23 equivalent, kl_ratematch's included | `make pnr-equiv PNR_UNIT=<unit>`, `make pnr-report` |
@@ -234,8 +234,11 @@ costs by the plan.
   path. Neither changed in this release. The CNP's least margin in the last
   whole-top run was +96.7 ps in the same pricing lanes, and kl_dma alone now
   has +201.5 ps, so these margins moved with the rest of the netlist, as they
-  have between earlier runs. Both paths must be pipelined in the RTL, which
-  was not done in this change.
+  have between earlier runs. The pricing lanes now register their sums a
+  step early, which gives the lane's price path +953.3 ps in the engine alone
+  (`make synth-tems`, against +168.2 ps), but the whole top has not been
+  synthesized again since. The DMA write port's offer path must still be
+  pipelined in the RTL.
 - The units changed for symbol costs were not laid out again: kl_layer's
   memory unit (now 912 macros, 480 of them context tiles), kl_layer_front,
   kl_layer_back, kl_layer_jobs, kl_ratematch, kl_dma, kl_jobq and kl_regs.
@@ -285,12 +288,14 @@ costs by the plan.
   the writes of the AXI manager port are checked against the model, not the
   register port's read data or `irq`, and the default frames at 5 dB decode
   in one or two iterations (tools/README.rst).
-- The T-EMS engine holds about 16,100 registers and 82,000 cells a lane
-  (`make synth-tems`), about 258,000 registers over the 16 lanes, where the
+- The T-EMS engine holds about 18,400 registers and 86,700 cells a lane
+  (`make synth-tems`), about 295,000 registers over the 16 lanes, where the
   plan estimated about 10 kbit a lane. In the extra column, the column states
   of the 63 etas (running Q and R, c1, e1 and c2) hold 4,473 registers, the
-  scan register 2,624 and the 32 pricing lanes, each shared by two etas, 1,414.
-  The minima table holds 2,820 and the output set 4,609.
+  scan register 2,624 and the 32 pricing lanes, each shared by two etas, 3,718.
+  Of these, 2,304 are the pricing lanes' registered sums, which keep the
+  lanes' prices short (36,864 over the 16 lanes). The minima table holds
+  2,820 and the output set 4,609.
 - The 16 engines are in every simulation. An EMS-only top-level test ran in
   about 60 % of its CPU time with the engines taken out of a copy of the RTL.
   The engine now holds the registers of its extra column while no row is in
