@@ -725,6 +725,28 @@ holding registers over both paths and 16 banks. A rotator of 32 bits a lane
 beside the LLR rotator brings the slices to their lanes, so no 256-bit word is
 ever rotated.
 
+The read data of every port leaves kl_layer_mem through one AND-OR level
+behind the RAMs, because a unit's outputs have only 848.8 ps after the clock
+edge. Each port keeps its context or half number in a register as before, and
+every bank keeps its own decoded copy of that select, loaded in every cycle
+from the register's next value. A context number past the last context
+selects no context, so its word reads as 0. The zero flag of a cost VN is
+registered one cycle ahead for each bank. We look it up twice, for the new
+read and for the held one, with the tags and written flags as this cycle's
+load start and cost write leave them, and the read enable picks one. The flag
+therefore equals a lookup of the registered read in every cycle, also while a
+port holds its last read or its context is started or written, and the
+equivalence does not rest on the rule that a context under load is not read.
+
+======================================  ========  =====
+Registers                               Per bank  Total
+======================================  ========  =====
+``fe_llr_sel_q``, ``be_llr_sel_q``      3         96
+``fe_zero_q``, ``be_zero_q``            1         32
+``fe_msg_sel_q``, ``fe_msg_sel2_q``     3         96
+``be_msg_sel_q``, ``be_msg_sel2_q``     3         96
+======================================  ========  =====
+
 kl_intrinsic takes ``in_costs`` with the control word on beat 0 and holds it
 for the edge slot. In a cost slot it passes the four costs of beat b through
 to its output with the two cycles of the LLR path (``INTR_LATENCY``), so its

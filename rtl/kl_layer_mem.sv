@@ -1,7 +1,9 @@
 // Frame memories of the decoder: intrinsic contexts, messages and decisions. A context
 // holds bit LLRs or symbol costs, as the start of its load tagged it. Bit LLRs arrive a
 // column word of 16 VNs at a time with no ready, symbol costs one VN at a time through a
-// port with back-pressure that adds a repeated VN's costs onto the stored ones.
+// port with back-pressure that adds a repeated VN's costs onto the stored ones. Every read
+// port registers its selects per bank, decoded, and the zero flag of a cost context one cycle
+// ahead, so that the read data reaches the outputs through one AND-OR level.
 module kl_layer_mem
   import kl_pkg::*;
   import kl_layer_pkg::*;
@@ -63,7 +65,6 @@ module kl_layer_mem
   localparam int unsigned CtxSlots = 1 << CTX_BITS;
   localparam int unsigned WordSlots = 1 << WORD_BITS;
 
-  typedef kl_msg_t [LANES-1:0] lanes_t;
   typedef logic [CTX_WORD_BITS/COST_BITS-1:0][COST_BITS-1:0] word_costs_t;
 
   typedef enum logic [2:0] {
@@ -89,11 +90,32 @@ module kl_layer_mem
     return sum_costs;
   endfunction
 
-  function automatic lanes_t pick_half(kl_msg_t [HALVES-1:0][LANES-1:0] words, kl_half_t half);
+  // zero flag of one bank word after this cycle's load start and cost write
+  function automatic logic next_zero(logic [CtxSlots-1:0] costs,
+                                     logic [CtxSlots-1:0][WordSlots-1:0] written,
+                                     logic [CTX_BITS-1:0] ctx, kl_word_t word, kl_ctx_start_t start,
+                                     logic set, logic [CTX_BITS-1:0] set_ctx, kl_word_t set_word);
+    logic known;
+    logic start_hit;
+    logic set_hit;
+    logic written_flag;
+    logic costs_flag;
+    known = {1'b0, ctx} < (CTX_BITS + 1)'(CONTEXTS);
+    start_hit = known && start.valid && start.ctx == ctx;
+    set_hit = known && {1'b0, word} < (WORD_BITS + 1)'(VN_WORDS) && set && set_ctx == ctx &&
+        set_word == word;
+    written_flag = set_hit || !(start_hit && start.costs) && written[ctx][word];
+    costs_flag = start_hit ? start.costs : costs[ctx];
+    return costs_flag && !written_flag;
+  endfunction
+
+  // a half past C reads half A
+  function automatic logic [HALVES-1:0] decode_half(kl_half_t half);
+    decode_half = '0;
     case (half)
-      KL_HALF_B: return words[1];
-      KL_HALF_C: return words[2];
-      default:   return words[0];
+      KL_HALF_B: decode_half[1] = 1'b1;
+      KL_HALF_C: decode_half[2] = 1'b1;
+      default:   decode_half[0] = 1'b1;
     endcase
   endfunction
 
@@ -105,12 +127,28 @@ module kl_layer_mem
   logic [CTX_BITS-1:0] be_llr_ctx_q;
   kl_bank_addr_t fe_llr_addr_q;
   kl_bank_addr_t be_llr_addr_q;
-  logic [LANES-1:0] fe_zero;
-  logic [LANES-1:0] be_zero;
+  logic [CTX_BITS-1:0] fe_llr_ctx_next;
+  logic [CTX_BITS-1:0] be_llr_ctx_next;
+  kl_bank_addr_t fe_llr_addr_next;
+  kl_bank_addr_t be_llr_addr_next;
+  logic [LANES-1:0][CONTEXTS-1:0] fe_llr_sel_q;
+  logic [LANES-1:0][CONTEXTS-1:0] be_llr_sel_q;
+  logic [LANES-1:0] fe_zero_d;
+  logic [LANES-1:0] be_zero_d;
+  logic [LANES-1:0] fe_zero_q;
+  logic [LANES-1:0] be_zero_q;
   kl_half_t fe_msg_half_q;
   kl_half_t fe_msg_half2_q;
   kl_half_t be_msg_half_q;
   kl_half_t be_msg_half2_q;
+  kl_half_t fe_msg_half_next;
+  kl_half_t fe_msg_half2_next;
+  kl_half_t be_msg_half_next;
+  kl_half_t be_msg_half2_next;
+  logic [LANES-1:0][HALVES-1:0] fe_msg_sel_q;
+  logic [LANES-1:0][HALVES-1:0] fe_msg_sel2_q;
+  logic [LANES-1:0][HALVES-1:0] be_msg_sel_q;
+  logic [LANES-1:0][HALVES-1:0] be_msg_sel2_q;
   kl_ctx_word_t [CONTEXTS-1:0][LANES-1:0] llr_rdata;
   kl_msg_t [HALVES-1:0][LANES-1:0] msg_rdata;
   logic [HALVES-1:0] fe_hits;
@@ -155,19 +193,39 @@ module kl_layer_mem
 
   assign unused_index = ^{ctx_wr_rotation, ctx_wr_shorten};
 
+  // read selects
+  // Every bank has its own copy of each select, decoded from the next value of the port's
+  // register, so that a read's enable and context or half inputs load two flops each
+  // rather than one per bank. A context number past the last context selects no context,
+  // so its word reads as zero.
+  assign fe_llr_ctx_next = fe_llr_en ? fe_llr_ctx : fe_llr_ctx_q;
+  assign be_llr_ctx_next = be_llr_en ? be_llr_ctx : be_llr_ctx_q;
+  assign fe_llr_addr_next = fe_llr_en ? fe_llr_addr : fe_llr_addr_q;
+  assign be_llr_addr_next = be_llr_en ? be_llr_addr : be_llr_addr_q;
+  assign fe_msg_half_next = fe_msg_en ? fe_msg_half : fe_msg_half_q;
+  assign fe_msg_half2_next = fe_msg_en2 ? fe_msg_half2 : fe_msg_half2_q;
+  assign be_msg_half_next = be_msg_en ? be_msg_half : be_msg_half_q;
+  assign be_msg_half2_next = be_msg_en2 ? be_msg_half2 : be_msg_half2_q;
+
   always_ff @(posedge clk) begin
-    if (fe_llr_en) begin
-      fe_llr_ctx_q  <= fe_llr_ctx;
-      fe_llr_addr_q <= fe_llr_addr;
+    fe_llr_ctx_q   <= fe_llr_ctx_next;
+    be_llr_ctx_q   <= be_llr_ctx_next;
+    fe_llr_addr_q  <= fe_llr_addr_next;
+    be_llr_addr_q  <= be_llr_addr_next;
+    fe_msg_half_q  <= fe_msg_half_next;
+    fe_msg_half2_q <= fe_msg_half2_next;
+    be_msg_half_q  <= be_msg_half_next;
+    be_msg_half2_q <= be_msg_half2_next;
+    for (int bank = 0; bank < LANES; bank++) begin
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        fe_llr_sel_q[bank][ctx] <= fe_llr_ctx_next == CTX_BITS'(ctx);
+        be_llr_sel_q[bank][ctx] <= be_llr_ctx_next == CTX_BITS'(ctx);
+      end
+      fe_msg_sel_q[bank]  <= decode_half(fe_msg_half_next);
+      fe_msg_sel2_q[bank] <= decode_half(fe_msg_half2_next);
+      be_msg_sel_q[bank]  <= decode_half(be_msg_half_next);
+      be_msg_sel2_q[bank] <= decode_half(be_msg_half2_next);
     end
-    if (be_llr_en) begin
-      be_llr_ctx_q  <= be_llr_ctx;
-      be_llr_addr_q <= be_llr_addr;
-    end
-    if (fe_msg_en) fe_msg_half_q <= fe_msg_half;
-    if (fe_msg_en2) fe_msg_half2_q <= fe_msg_half2;
-    if (be_msg_en) be_msg_half_q <= be_msg_half;
-    if (be_msg_en2) be_msg_half2_q <= be_msg_half2;
   end
 
   // context tags and written flags
@@ -210,14 +268,57 @@ module kl_layer_mem
     end
   end
 
+  // zero flags
   // A bit-LLR word is never zeroed, because its context's flags are left as they were.
-  // The flags are looked up beside the RAM access, from the registered read, to keep the
-  // read ports' fan-out off the RAM address path.
+  // Each flag is registered from the tags and flags as this cycle's load start and cost
+  // write leave them, so it equals the lookup of the registered read in every cycle, also
+  // while a port holds its read or its context is being loaded. The lookups of the new
+  // and the held read are both made and the read enable picks one, because the enables
+  // already load the RAM enables of every bank.
   for (genvar bank = 0; bank < LANES; bank++) begin : g_zero
-    assign fe_zero[bank] = costs_pad[fe_llr_ctx_q] &&
-        !written_pad[fe_llr_ctx_q][bank][fe_llr_addr_q[bank]];
-    assign be_zero[bank] = costs_pad[be_llr_ctx_q] &&
-        !written_pad[be_llr_ctx_q][bank][be_llr_addr_q[bank]];
+    logic [CtxSlots-1:0][WordSlots-1:0] written;
+    logic set;
+
+    for (genvar ctx = 0; ctx < CtxSlots; ctx++) begin : g_ctx
+      assign written[ctx] = written_pad[ctx][bank];
+    end
+
+    assign set = cost_accept && cost_wr.lane == BEAT_BITS'(bank);
+
+    assign fe_zero_d[bank] = fe_llr_en ? next_zero(
+        costs_pad, written, fe_llr_ctx, fe_llr_addr[bank], ctx_start, set, cost_wr.ctx, cost_word
+    ) : next_zero(
+        costs_pad,
+        written,
+        fe_llr_ctx_q,
+        fe_llr_addr_q[bank],
+        ctx_start,
+        set,
+        cost_wr.ctx,
+        cost_word
+    );
+    assign be_zero_d[bank] = be_llr_en ? next_zero(
+        costs_pad, written, be_llr_ctx, be_llr_addr[bank], ctx_start, set, cost_wr.ctx, cost_word
+    ) : next_zero(
+        costs_pad,
+        written,
+        be_llr_ctx_q,
+        be_llr_addr_q[bank],
+        ctx_start,
+        set,
+        cost_wr.ctx,
+        cost_word
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_zero_q <= '0;
+      be_zero_q <= '0;
+    end else begin
+      fe_zero_q <= fe_zero_d;
+      be_zero_q <= be_zero_d;
+    end
   end
 
   // cost load
@@ -340,14 +441,18 @@ module kl_layer_mem
     end
   end
 
-  for (genvar bank = 0; bank < LANES; bank++) begin : g_read
-    kl_ctx_word_t fe_word;
-    kl_ctx_word_t be_word;
-
-    assign fe_word = {1'b0, fe_llr_ctx_q} < (CTX_BITS + 1)'(CONTEXTS) ? llr_rdata[fe_llr_ctx_q][bank] : '0;
-    assign be_word = {1'b0, be_llr_ctx_q} < (CTX_BITS + 1)'(CONTEXTS) ? llr_rdata[be_llr_ctx_q][bank] : '0;
-    assign fe_llr_data[bank] = fe_zero[bank] ? '0 : fe_word;
-    assign be_llr_data[bank] = be_zero[bank] ? '0 : be_word;
+  // context reads
+  always_comb begin
+    fe_llr_data = '0;
+    be_llr_data = '0;
+    for (int bank = 0; bank < LANES; bank++) begin
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (fe_llr_sel_q[bank][ctx] && !fe_zero_q[bank])
+          fe_llr_data[bank] = fe_llr_data[bank] | llr_rdata[ctx][bank];
+        if (be_llr_sel_q[bank][ctx] && !be_zero_q[bank])
+          be_llr_data[bank] = be_llr_data[bank] | llr_rdata[ctx][bank];
+      end
+    end
   end
 
   // messages, halves A, B and C
@@ -402,10 +507,23 @@ module kl_layer_mem
     end
   end
 
-  assign fe_msg_data  = pick_half(msg_rdata, fe_msg_half_q);
-  assign fe_msg_data2 = pick_half(msg_rdata, fe_msg_half2_q);
-  assign be_msg_data  = pick_half(msg_rdata, be_msg_half_q);
-  assign be_msg_data2 = pick_half(msg_rdata, be_msg_half2_q);
+  // message reads
+  always_comb begin
+    fe_msg_data  = '0;
+    fe_msg_data2 = '0;
+    be_msg_data  = '0;
+    be_msg_data2 = '0;
+    for (int bank = 0; bank < LANES; bank++) begin
+      for (int half = 0; half < HALVES; half++) begin
+        if (fe_msg_sel_q[bank][half]) fe_msg_data[bank] = fe_msg_data[bank] | msg_rdata[half][bank];
+        if (fe_msg_sel2_q[bank][half])
+          fe_msg_data2[bank] = fe_msg_data2[bank] | msg_rdata[half][bank];
+        if (be_msg_sel_q[bank][half]) be_msg_data[bank] = be_msg_data[bank] | msg_rdata[half][bank];
+        if (be_msg_sel2_q[bank][half])
+          be_msg_data2[bank] = be_msg_data2[bank] | msg_rdata[half][bank];
+      end
+    end
+  end
 
   // decisions
   for (genvar slot = 0; slot < DEC_SLOTS; slot++) begin : g_dec
