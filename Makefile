@@ -193,9 +193,10 @@ GATE_NETLIST := $(BUILD)/synth/$(TOP)/$(TOP).v
 GATE_RTL := $(wildcard rtl/*.sv) $(TOP_FILES)
 GATE_TIMEOUT_S ?= 14400
 
-# A release-1.0 code, a weight-3 one and a T-EMS one, each decoded in a simulation of its
-# own. GATE_JOBS runs that many side by side, at about 4 GB each on the netlist.
-KL_GATE_CODES ?= n192_r12 w3_n192_r12 t_n384_r56_w3
+# A release-1.0 code, a weight-3 one, a T-EMS one and the release-1.0 code from symbol costs
+# (costs:NAME), each decoded in a simulation of its own. GATE_JOBS runs that many side by side,
+# at about 5 GB each on the netlist.
+KL_GATE_CODES ?= n192_r12 w3_n192_r12 t_n384_r56_w3 costs:n192_r12
 GATE_JOBS ?= 1
 GATE_SIM_ENV = KL_BUILD_DIR=$(abspath $(BUILD)) KL_GATE_TIMEOUT_S=$(GATE_TIMEOUT_S) KL_GATE_CODES="$(KL_GATE_CODES)"
 

@@ -13,12 +13,17 @@ from cocotb.triggers import FallingEdge  # noqa: E402
 from env import GUARD_BYTES  # noqa: E402
 from klmodel import job  # noqa: E402
 from replay_files import INPUTS, MAX_CYCLES, trace_line, write_record  # noqa: E402
-from top_tests import TIMEOUT_US, KlBaseTest  # noqa: E402
+from qam_tests import QamBaseTest  # noqa: E402
+from top_tests import TIMEOUT_US  # noqa: E402
 
 FRAMES = int(os.environ.get("KL_GATE_FRAMES", "1"))
 CODES = os.environ["KL_GATE_CODES"].split()
 EBN0_DB = float(os.environ.get("KL_GATE_EBN0", "5.0"))
 ITER_LIMIT = int(os.environ.get("KL_GATE_ITER_LIMIT", "8"))
+
+# A code named costs:NAME is decoded from 64-QAM symbol costs (OP 2) at the QAM tests' top Es/N0 point
+COST_PREFIX = "costs:"
+ESN0_POINT = 3
 
 # With a folder given, the run also writes the trace of its inputs and the model's results
 # there, for a replay on the synthesized netlist without cocotb
@@ -64,14 +69,16 @@ def expected_results(test):
 
 
 @pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-class GateDecodeTest(KlBaseTest):
+class GateDecodeTest(QamBaseTest):
     """Noisy frames of each code on ring 0, checked against the model as in the RTL runs."""
 
     # The recording is replayed on the netlist, so only ring 0 is set up, the register port
     # sees no back-pressure and completions are polled more often, to keep the trace short.
     drain_cycles = 40
     backpressure = 0.0
-    code_names = tuple(CODES)
+
+    def pick_codes(self):
+        return tuple(dict.fromkeys(name.removeprefix(COST_PREFIX) for name in CODES))
 
     async def run_phase(self):
         self.raise_objection()
@@ -95,9 +102,13 @@ class GateDecodeTest(KlBaseTest):
         await super().configure(rings=range(1))
 
     async def body(self):
-        items = [
-            self.noisy_decode(code, EBN0_DB, rv=number % 4, slot=len(CODES) * number + index, iter_limit=ITER_LIMIT)
-            for number in range(FRAMES)
-            for index, code in enumerate(CODES)
-        ]
+        items = []
+        for number in range(FRAMES):
+            for index, code in enumerate(CODES):
+                if code.startswith(COST_PREFIX):
+                    items.append(self.noisy(code.removeprefix(COST_PREFIX), ESN0_POINT, rv=number % 4,
+                                            slot=0, iter_limit=ITER_LIMIT))
+                else:
+                    items.append(self.noisy_decode(code, EBN0_DB, rv=number % 4, slot=len(CODES) * number + index,
+                                                   iter_limit=ITER_LIMIT))
         await self.post(0, items)

@@ -141,7 +141,7 @@ point report reads the top-level runs of both, counted from the start of
 | `make test-slow` | the 200-frame acceptance run, the 100-frame weight-3, T-EMS and symbol-cost acceptance runs in shards that run side by side, the throughput runs, the sixteen tests named above, the T-EMS encode and HARQ tests, the symbol-cost sweep, long-job, interleave and encode tests, the longer top-level tests, the decoder testbench's weight-3 runs, rate figures and full run with the scheduler's proof checks, and the unit testbench runs forced onto Verilator (`*_verilator`) |
 | `make synth`, `make synth-<unit>` | synthesis of the whole top or of one unit at the slow corner |
 | `make pnr PNR_UNIT=<unit>`, `make pnr-equiv`, `make pnr-report` | layout of one unit, equivalence of its routed netlist, and the table of every laid-out unit (`syn/README.rst`) |
-| `make gate-sim`, `make gate-sim-rtl`, `make gate-reset` | the synthesized top in the simulator: one decode each of a release-1.0 code, a weight-3 code and a T-EMS code (`KL_GATE_CODES`, `GATE_JOBS` of them side by side), recorded on the RTL by the top-level test and replayed on the netlist (or on the RTL) by a plain testbench, with the writes checked against the model, and reset from X |
+| `make gate-sim`, `make gate-sim-rtl`, `make gate-reset` | the synthesized top in the simulator: one decode each of a release-1.0 code, a weight-3 code, a T-EMS code and the release-1.0 code from symbol costs (`KL_GATE_CODES`, `GATE_JOBS` of them side by side), recorded on the RTL by the top-level test and replayed on the netlist (or on the RTL) by a plain testbench, with the writes checked against the model, and reset from X |
 | `make accuracy` | the accuracy and HARQ studies on the model |
 
 The CPU time of `.ci/run`, user and system time of every child, was measured
