@@ -81,3 +81,9 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 40
 export CORE_UTILIZATION = 35
 export MACRO_PLACE_HALO = 5 5
 endif
+
+# kl_vnu_dec's last hold repair left one input at BC 0.2 ps short after detailed routing,
+# with 21,629 hold buffers. The repairs aim 5 ps past zero so that routing keeps them met.
+ifeq ($(DESIGN_NAME),kl_vnu_dec)
+export HOLD_SLACK_MARGIN = 5
+endif
