@@ -39,10 +39,11 @@ every bit-LLR job, decodes and encodes as before, to the bit and at the same
 cycle counts. Symbol-cost decoding is in the RTL, wired into the top and
 tested there against the model, including 100 acceptance frames over four
 codes. Its accuracy misses the requirements' 0.25 dB figure against the
-float reference by 0.13 dB. The whole top synthesized at the slow corner
-misses 450 MHz by 23.4 ps in two units that this change left as they were,
-and the units changed for symbol costs are not laid out again yet. These and
-the other open points are listed under Known issues.
+float reference by 0.13 dB. The whole top meets 450 MHz at the slow corner in
+synthesis, by a small margin. Every unit is laid out with constraints whose
+port budgets add up to the period and whose reset is timed, and all but
+kl_layer_mem meet every layout target. These and the other open points are
+listed under Known issues.
 
 ## Features
 
@@ -209,13 +210,13 @@ costs by the plan.
 | Top-level cover points of `doc/test_plan.rst` | every point hit | 70 of 70 (38 of release 1.0, 21 of the histograms, 4 of weight-3 codes, 7 of T-EMS) in the 38 top-level runs of `make ci` | `make coverage` in `make ci` (the 2-core `.ci/run` below) |
 | Proofs (formal/README.rst) | every job decided | 35 of 35 pass (3,207 process seconds), among them the T-EMS minima table (cost order and three different edges after every write, full size), the engine's sequencer, the shared ports of the reservation, the T-EMS output times, EMS and T-EMS rows mixed on the CNP's output port (by induction at weights 3 and 4 and a lead of 1 cycle) and the T-EMS sequencer behind the reservation with EMS rows between (weights 3 to 6, lead of 32), the pass scheduler with T-EMS rows at 270 cycles, and the CNP scheduler's ECN units each started twice within 87 cycles (`kl_cnp_sched_reach`). Every job's checks are counted after its read | `make formal` in `make ci` (the 2-core `.ci/run` below) |
 | Mutants, 47 deliberate one-line test bugs | every row killed or proved equivalent, at most two waived | 36 killed, 11 proved equivalent with eqy from reset, none waived; 12 rows drawn from the T-EMS engine files and the CNP reservation (8 killed by the kl_cnp T-EMS testbench, 4 equivalent); M37 left the table, because its line is gone since the pass scheduler's timing change | `make mutants` (proofs by `python3 dv/mutants/equiv.py MNN`) |
-| Whole top, worst setup slack at the slow corner, ideal clock, on this RTL | 0 ps or more | This RTL before the pricing lanes registered their sums, not run again since: −23.4 ps, missed (58 endpoints below zero, total −707.0 ps): 55 in the T-EMS extra column's pricing lanes (`scan_q` to `r_price_q`) and 3 in the DMA write port's offer (`plan_active_q` to `offer_q`), both logic that this change left as it was. 2,411,943 cells, 506,329 registers, 1,110 macros (480 of them context tiles), 463,009.3 um². The first run on this RTL missed by 120.8 ps in the DMA write port, whose length had grown to 17 bits, and the port went back to 16-bit lengths in the RTL | `make synth` |
+| Whole top, worst setup slack at the slow corner, ideal clock, on this RTL | 0 ps or more | This RTL: +11.1 ps in kl_ratematch's transmit side, no endpoint below zero (2,478,337 cells, 541,142 registers, 1,110 macros, 477,534.7 um², 17 GB peak). The least margins of the changed units are kl_layer +85.4 ps, the CNP +183.6, kl_enc +182.8 and kl_jobq +287.7 ps. A run just before the pricing lanes registered their sums and the layer memory's read selects moved missed by 75.5 ps (syn/README.rst) | `make synth` |
 | Whole top, worst setup slack at the slow corner, ideal clock, on the trellis-EMS release's RTL | 0 ps or more | +14.5 ps in kl_ratematch, no endpoint below zero (2,519,653 cells, 538,529 registers, 630 macros, 443,447.5 um²): against the weight-3 release 104.1 % more cells, 93.1 % more registers and 74.6 % more area, almost all of it in the 16 T-EMS engines. The changed units' least margins are the CNP +96.7 ps (a pricing lane of the extra column), kl_layer +156.4, kl_jobq +294.8 and kl_regs +370.5 ps. The first run on this RTL missed by 40.3 ps in the pass scheduler, which was fixed in the RTL | `make synth` |
 | T-EMS units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | kl_tems (one lane's engine) +555.1 ps (86,705 cells, 18,441 registers, 12,586 um², against +168.2 ps, 82,058 cells, 16,137 registers and 11,714 um² before the lanes registered their sums, and 97,357 cells, 17,488 registers and 13,436 um² before the shared pricing lanes); kl_tems_sched +1,081.9 ps (654 cells, 148 registers); of the units changed for T-EMS: kl_cnp_sched +441 ps (3,225 cells), kl_layer_sched +243.6 ps after its timing change, kl_layer_back +353.3, kl_layer_front +387.1, kl_layer_jobs +310.0, kl_regs +403.5, kl_jobq +283.9 ps | `make synth-tems`, `make synth-<unit>` |
 | Units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | This RTL, the units changed for symbol costs: kl_layer_mem +211.0 ps (its contexts +445.8 ps, 912 macros), kl_layer_front +311.2, kl_layer_back +393.0, kl_ratematch +237.7 (its new cost path +661.9), kl_dma +201.5, kl_jobq +263.9 and kl_regs +331.2 ps. On the weight-3 release, every unit met. Of the units changed for weight-3 codes: kl_layer_sched +210, kl_layer_back +330, kl_layer_front +419, kl_regs +514, kl_vnu_msg +939.1, kl_vnu_dec +1,029.0 and kl_enc +226.6 ps; the unchanged units as in release 1.0 (kl_dma +36.0 ps the least) | `make synth-<unit>` (run by `make pnr`) |
-| Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units, and the T-EMS engine and its sequencer | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | all 23 units laid out on the final RTL and read by `make pnr-report` in one build folder. 22 meet every target, among them kl_tems (91,393 routed cells, 12,351.7 um², setup +548.4 ps at WC, hold +14.1 ps at BC) and the four units not laid out since the weight-3 release (kl_vnu_msg, kl_vnu_dec, kl_layer_front, kl_layer_back); least margins +245.2 ps setup at WC (kl_layer_jobs) and +4.2 ps hold at BC (kl_dma) among them. kl_ratematch misses with 3 DRC violations at one macro pin after its second layout (+682.4 ps setup at WC, +2.0 ps hold at BC), so `make pnr-report` exits 2 over the 23 and 0 over the other 22 (Known issues) | `make pnr PNR_UNIT=<unit>`, `make pnr-report` |
-| Routed netlists against their RTL | equivalent | all 23 equivalent, kl_ratematch's included | `make pnr-equiv PNR_UNIT=<unit>`, `make pnr-report` |
-| Synthesized top in the simulator: one decode each of n192_r12, w3_n192_r12 and t_n384_r56_w3, and reset from X | decodes equal to the model, every control output known after reset | all three decodes equal to the model on the netlist of the final RTL (completion records and output bytes, 2,462, 2,619 and 7,827 cycles, 32 to 83 s and 3.8 GB each), replayed from a recording of the top-level test on the RTL by a plain testbench, because under cocotb the simulator needs about 22 GB for this netlist; reset from X passed on the same netlist (11 control outputs known for 48 cycles after reset) | `make gate-sim`, `make gate-reset` |
+| Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units, and the T-EMS engine and its sequencer, with input and output budgets that add up to the period, port delays referred to each unit's own clock sinks at each corner, 5 % derates and the reset timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC, minimum and maximum delays on every port | This RTL: all 23 units laid out and read by `make pnr-report` in one build folder. Every net routed and no DRC violation in any unit (kl_ratematch's 3 are gone with the M5 blockage over macro pins). 22 meet every target; least margins +45.2 ps setup at WC (kl_layer_out), +1.8 ps hold at BC (kl_layer_back), +493.6 ps recovery and +15.5 ps removal (kl_ratematch at WC, kl_jobq at BC). kl_layer_mem misses setup at WC by 258.8 ps and hold at BC by 1.1 ps after its second layout, so `make pnr-report` exits 2 (Known issues) | `make pnr PNR_UNIT=<unit>`, `make pnr-report` |
+| Routed netlists against their RTL | equivalent | This RTL: all 23 equivalent | `make pnr-equiv PNR_UNIT=<unit>`, `make pnr-report` |
+| Synthesized top in the simulator: one decode each of n192_r12, w3_n192_r12, t_n384_r56_w3 and n192_r12 from symbol costs, and reset from X | decodes equal to the model, every control output known after reset | This RTL: all four decodes equal to the model on the netlist of the final RTL (completion records and output bytes, 2,462, 2,619, 7,827 and 5,296 cycles, under 5 GB each), replayed from a recording of the top-level test on the RTL by a plain testbench; reset from X passed on the same netlist (11 control outputs known for 48 cycles after reset) | `make gate-sim`, `make gate-reset` |
 | `.ci/run` on a clean clone with an empty HOME | about an hour on 2 cores, under about 100 CPU minutes | exit 0 in 70 min 55 s on two cores (`taskset -c 0,1`, `nproc` 2), 129.7 CPU minutes (user and system of every child), against 265.5 on 8 cores before the T-EMS trims. The CPU aim is missed (Known issues) | `.ci/run` |
 
 ## Known issues
@@ -229,27 +230,35 @@ costs by the plan.
   0.064 dB, so the gap is in the fixed-point EMS decoder with n_m = 16 and
   not in the demapper. The miss is recorded with its best figure. Symbol
   costs still beat the 6-bit bit LLRs of the same channel by 0.357 dB.
-- The whole top misses 450 MHz at the slow corner by 23.4 ps (`make synth`),
-  in the T-EMS extra column's pricing lanes and the DMA write port's offer
-  path. Neither changed in this release. The CNP's least margin in the last
-  whole-top run was +96.7 ps in the same pricing lanes, and kl_dma alone now
-  has +201.5 ps, so these margins moved with the rest of the netlist, as they
-  have between earlier runs. The pricing lanes now register their sums a
-  step early, which gives the lane's price path +953.3 ps in the engine alone
-  (`make synth-tems`, against +168.2 ps), but the whole top has not been
-  synthesized again since. The DMA write port's offer path must still be
-  pipelined in the RTL.
-- The units changed for symbol costs were not laid out again: kl_layer's
-  memory unit (now 912 macros, 480 of them context tiles), kl_layer_front,
-  kl_layer_back, kl_layer_jobs, kl_ratematch, kl_dma, kl_jobq and kl_regs.
-  `make pnr-report` and the layout figures in Measured results are those of
-  the trellis-EMS release's RTL. `make gate-sim` was not run with a
-  symbol-cost decode, and neither it nor `make gate-reset` ran on a netlist
-  of this RTL.
+- kl_layer_mem misses its layout targets after two layouts on this RTL:
+  setup at WC by 258.8 ps on 11,044 read-data outputs and hold at BC by
+  1.1 ps at one input (`be_llr_addr[44]`), where the output budget is now 60 %
+  of the period (`make pnr PNR_UNIT=layer_mem`, `make pnr-report`, which
+  exits 2 on this unit alone). The worst path starts at a RAM wrapper's tile
+  select (`g_half[0].g_bank[0].u_ram.g_macro.read_q`), which the router
+  spreads over the die through about 35 inverters, and takes 1,071 ps from
+  the clock pin against 813 ps allowed. The first layout missed by 268.2 ps
+  from the context select, which the RTL now decodes per bank and backs with
+  zero flags registered a cycle early. What is left needs the read data of
+  the 912 macros registered before the ports, which adds a cycle to every
+  read and would move the decoder's schedule, or a tile select replicated
+  inside the RAM wrapper, which every unit with macros uses. Synthesis also
+  merges the per-bank copies of the selects back into a few flops, because
+  the synthesis script does not keep equal registers.
+- The whole top meets 450 MHz at the slow corner by only +11.1 ps
+  (`make synth`), in the rate matcher's transmit side, whose RTL has not
+  changed since release 1.0. The margins move by up to about 100 ps between
+  runs of nearly the same RTL: a run just before the last two timing changes
+  missed by 75.5 ps in the pricing lanes, in kl_jobq (which alone meets with
+  +52.9 ps) and in kl_dma's input `m_axi_awready` (syn/README.rst). A change
+  anywhere can bring a miss back. Synthesis of the whole top now peaks at
+  about 17 GB.
 - The context RAM of 48 words by 256 bits maps onto ten fakeram7_64x28
   tiles, the RAM wrapper's shape of least area, not onto the one
-  fakeram7_64x256 that the plan named. That makes 480 small macros in
-  kl_layer_mem, which its layout will have to place.
+  fakeram7_64x256 that the plan named. That makes 912 macros in kl_layer_mem,
+  480 of them context tiles. Its global routing ends with 3,687 tracks of
+  overflow, the most of any unit, although detailed routing then leaves no
+  violation.
 - The load port of the contexts has no proof. Its rules (a first write plain
   and a repeat added with saturation, an unwritten VN read as zero costs, no
   read of a context under load) are checked by assertions in the simulator
@@ -264,21 +273,6 @@ costs by the plan.
 - The holding registers of the cost reads (224 bits a bank in each of the
   two read paths) shift every cycle, also while bit-LLR frames decode, which
   costs switching power that an enable would save.
-- kl_ratematch misses its layout targets with 3 DRC violations (one
-  end-of-line and two spacing violations on M4), all at the `wdata_in[53]`
-  pin of one staging tile (`make pnr PNR_UNIT=ratematch`). Its first layout
-  on this RTL, at 45 % and a 5 um macro halo, left 23, and the second, at
-  35 % and 10 um, left these 3, so the miss is recorded with that figure. The
-  router put that pin's via 12 nm inside the tile, next to the tile's own
-  supply rail, where the free track outside the pin would have been clean. A
-  routing blockage on M5 over each macro's pin edge in the macro hook should
-  cure it, but the hook is an input of every unit with macros, which would
-  all have to be laid out again. Every other figure of the layout meets its
-  target and its routed netlist is equivalent (syn/README.rst). `make
-  pnr-report` over all 23 units exits 2 because of it.
-- kl_tems routes clean, but its global routing ended with 27 tracks of
-  overflow, the only unit with any, so a change to the engine may turn into
-  DRC violations there first.
 - `make gate-sim` no longer drives the netlist from cocotb. Loaded with
   cocotb's VPI library, the simulator runs a netlist of this size in a slow
   mode that needs about 22 GB, so cocotb records the decode on the RTL and a
@@ -286,8 +280,9 @@ costs by the plan.
   The replay is open loop and holds only while the netlist makes every
   handshake in the same cycle as the RTL, which a correct netlist does. Only
   the writes of the AXI manager port are checked against the model, not the
-  register port's read data or `irq`, and the default frames at 5 dB decode
-  in one or two iterations (tools/README.rst).
+  register port's read data or `irq`. The default bit-LLR frames at 5 dB
+  decode in one or two iterations, and the symbol-cost frame in four
+  (tools/README.rst).
 - The T-EMS engine holds about 18,400 registers and 86,700 cells a lane
   (`make synth-tems`), about 295,000 registers over the 16 lanes, where the
   plan estimated about 10 kbit a lane. In the extra column, the column states
@@ -382,19 +377,20 @@ costs by the plan.
 - Two T-EMS test codes are weak codes by construction: t_n384_rw22 has
   4-cycles that its row weights make unavoidable, and t_n192_rw3 has
   low-weight codewords. They serve the tests, not the accuracy study.
-- The whole top's synthesis margin is small and has moved by over 100 ps
-  between runs of nearly the same RTL, so a change anywhere can bring a miss
-  back (syn/README.rst). The layout constraints now time input ports against
-  a virtual clock with each unit's clock tree latency, and synthesis of a unit
-  alone builds a different netlist under them (kl_jobq alone went from +164.3
-  to +14.7 ps).
-- Output ports are still timed against the ideal clock in the unit layouts,
-  because one latency value serves both corners and the fast corner's tree is
-  shorter. This keeps the output setup check stricter than in the chip, but
-  the output hold check is looser than it would be against registers on the
-  same tree. The input latency is the slow corner's, so input hold at the
-  fast corner is also checked with more latency than the chip would have
-  (syn/README.rst).
+- The unit budgets cover a path from a register of one unit to a register of
+  another, not a combinational path through a unit between two others. The
+  nine units with such feed-throughs give them 888.8 ps inside the unit by a
+  maximum delay, and a chain of sender, feed-through and receiver is timed
+  nowhere, because the top is not laid out. Nor is a wire between units
+  longer than the 50 um that the output load stands for (syn/README.rst).
+- The port delays of a unit layout refer to its own first and last clock
+  sinks, and the timer gives back the derate on the part of the tree that a
+  port's reference sink shares with the register it is checked against,
+  where in the chip only the top's tree would be shared. With that credit
+  off, output hold at BC is -15.1 ps in kl_layer_mem, -7.3 ps in
+  kl_layer_back and -4.1 ps in kl_tems. The 10 ps hold uncertainty covers the
+  credit in kl_layer_back and kl_tems, not in kl_layer_mem (-5.1 ps). The 5 %
+  on-chip variation is our own round figure, because ASAP7 gives none.
 - Proofs are bounded for kl_jobq (8, 12 and 16 cycles, one whole decode job at
   the smallest size, with the descriptor fetch cut off, so the FLUSH timing and
   the held flush range after a read error are checked in the simulator only),
@@ -505,9 +501,13 @@ costs by the plan.
   Verilator build of the top (about 19 minutes) and the decoder and top-level
   runs of `make test`. The 2-core run had the other six cores busy with
   other work.
-- The layouts have thin hold margins at BC: kl_ratematch +2.0 ps, kl_dma
-  +4.2 ps, kl_vnu_dec +7.8 ps and kl_vnu_msg +7.9 ps, and kl_perm +8.6 ps at
-  WC (syn/README.rst).
+- The layouts have thin hold margins at BC: kl_layer_back +1.8 ps,
+  kl_layer_front +3.3 ps, kl_vnu_dec +3.4 ps (laid out with a hold margin of
+  5 ps after its first layout missed by 0.2 ps) and kl_jobq +4.5 ps
+  (syn/README.rst).
+- The RAM wrappers' out-of-range assertion prints the address of the cycle
+  after the access, not the address that was out of range, because its
+  action reads the port instead of its sampled value.
 - Verilator 5.052 computes `128'(word >> n)` wrongly when `word` is a packed
   two-dimensional array. kl_ratematch_rx uses a flat vector to avoid it.
 - The top level runs streams of one code 32 to 128 cycles per frame behind
