@@ -510,6 +510,14 @@ async def abort(dut):
     bench.report()
 
 
+async def watch_slot_reads(dut, reads):
+    """Record the address of every read of the soft buffer's slot RAM."""
+    ram = dut.u_softbuf.u_slots
+    while True:
+        await FallingEdge(dut.clk)
+        if int(ram.en.value) and not int(ram.we.value):
+            reads.append(int(ram.addr.value))
+
 
 @cocotb.test(timeout_time=1_000_000 * CLK_NS, timeout_unit="ns")
 async def last_slot_end(dut):
@@ -521,15 +529,7 @@ async def last_slot_end(dut):
     slot_words = 384 // LANES
     first_word = 31 * slot_words
     reads = []
-
-    async def watch_slot_reads():
-        ram = dut.u_softbuf.u_slots
-        while True:
-            await FallingEdge(dut.clk)
-            if int(ram.en.value) and not int(ram.we.value):
-                reads.append(int(ram.addr.value))
-
-    cocotb.start_soon(watch_slot_reads())
+    cocotb.start_soon(watch_slot_reads(dut, reads))
     code_index = len(table) - 1
     for number, (rv, combine, e_bits) in enumerate([(0, 0, 2304), (1, 1, 3001), (3, 1, 1000)]):
         await bench.run_load(make_job(bench, number, code_index, rv, 31, combine, number % 3, e_bits))
@@ -637,15 +637,7 @@ async def punctured_groups(dut):
     await bench.start()
     slot_words = 384 // LANES
     reads = []
-
-    async def watch_slot_reads():
-        ram = dut.u_softbuf.u_slots
-        while True:
-            await FallingEdge(dut.clk)
-            if int(ram.en.value) and not int(ram.we.value):
-                reads.append(int(ram.addr.value))
-
-    cocotb.start_soon(watch_slot_reads())
+    cocotb.start_soon(watch_slot_reads(dut, reads))
     number = 0
     for code_index in range(len(table) - len(punctured), len(table)):
         code = table[code_index]
