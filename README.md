@@ -147,20 +147,19 @@ point report reads the top-level runs of both, counted from the start of
 
 The CPU time of `.ci/run`, user and system time of every child, was measured
 in one run on a clean clone with an empty HOME, limited to two cores of this
-machine (`taskset -c 0,1`, so `nproc` gave 2), while other work ran on the
-other six. The formal and mutants rows are the figures those targets print,
-and the test and coverage rows are bounded by their wall time on the two
-cores. The last CPU column is the same measurement on 8 cores of the T-EMS RTL
-before the smaller extra column and the new test split.
+machine (`taskset -c 0,1`, so `nproc` gave 2), while layouts, synthesis and
+simulations ran on the other six. The formal and mutants rows are the figures
+those targets print, and the test and coverage rows are bounded by their wall
+time on the two cores.
 
-| Make target | CPU time, 2 cores | Wall time, 2 cores | CPU time before, 8 cores | What it ran |
-|---|---|---|---|---|
-| `make lint`, `make elab` and the package install | about 6 min, not measured alone | about 3 min | about 6 min | four lint runs, one elaboration, pip with an empty cache |
-| `make test` | 43.2 min at most (21 min 34 s on 2 cores) | 21 min 34 s | 89.9 min | 406 tests on the simulator, the top level in its compiled mode |
-| `make coverage` | 31.4 min at most (15 min 43 s on 2 cores), with the Verilator build of the top | 15 min 43 s | 79.5 min | 11 tests on Verilator, the report and the cover points |
-| `make formal` | 53.5 min | about 25 min | 49.6 min | 35 proofs, five of them deeper than before and one new cover job |
-| `make mutants` | 7.2 min, 2.4 of it on the clean RTL | about 4 min | 40.8 min | 47 rows |
-| `.ci/run` in all | 129.7 min (7,625 s user, 155 s system) | 70 min 55 s, exit 0 | 265.5 min | the rows above |
+| Make target | CPU time, 2 cores | Wall time, 2 cores | What it ran |
+|---|---|---|---|
+| `make lint`, `make elab` and the package install | not measured alone | a few minutes | four lint runs, one elaboration, pip with an empty cache |
+| `make test` | 59.4 min at most | 29 min 43 s | 514 tests on the simulator, the top level in its compiled mode |
+| `make coverage` | 26.6 min at most for the tests, with the Verilator build of the top, and the report | 13 min 17 s for the tests | 29 tests on Verilator, the report and the cover points |
+| `make formal` | 67.5 min (4,052 process seconds) | not measured alone | 35 proofs |
+| `make mutants` | 8.6 min, 3.1 of it on the clean RTL | not measured alone | 47 rows |
+| `.ci/run` in all | 163.9 min (9,678 s user, 159 s system) | 85 min 41 s, exit 0 | the rows above |
 
 This is over the aim of about 100 CPU minutes (Known issues).
 
@@ -206,10 +205,10 @@ costs by the plan.
 | Symbol costs against the float FFT-domain sum-product fed exact symbol likelihoods, n192_r12 on 64-QAM AWGN with Gray labels, FER 1e-2, 2,000 frames a point, 30 iterations | within 0.25 dB | Symbol costs: 0.380 dB, missed (6.401 against 6.021 dB Eb/N0, costs at 2 steps per natural-log unit rounded to nearest, offset 2). The best setting found, scale 4 and offset 4, gave 0.376 dB. The float decoder fed the quantized costs loses only 0.064 dB, so the gap is in the fixed-point EMS decoder, not in the demapper | `make accuracy ACCURACY_ARGS="--parts qam --qam-float-costs --jobs 3"` |
 | Symbol costs against 6-bit max-log bit LLRs of the same channel, same decoder and conditions | no more Eb/N0 | Symbol costs: 0.357 dB less (6.401 against 6.758 dB, bit LLRs at their best offset of 2) | `make accuracy ACCURACY_ARGS="--parts qam --qam-float-costs --jobs 3"` |
 | HARQ, n192_r12, 300 model frames at 1.5 dB per version | combined at least as good as either version | 300 combined, 209 and 215 alone, from a run before the weight-3 change (release-1.0 decisions unchanged, as above) | `make accuracy` |
-| Line and branch coverage of `rtl/`, the tests that `make ci` runs on Verilator, merged | 90 % each | 94.7 % of lines (4,740 of 5,004), 93.2 % of branches (4,930 of 5,288), no exclusions, with the T-EMS files in (under `make ci`, where five top-level tests and four unit runs are on Verilator) | `make coverage` in `make ci` (the 2-core `.ci/run` below) |
-| Top-level cover points of `doc/test_plan.rst` | every point hit | 70 of 70 (38 of release 1.0, 21 of the histograms, 4 of weight-3 codes, 7 of T-EMS) in the 38 top-level runs of `make ci` | `make coverage` in `make ci` (the 2-core `.ci/run` below) |
-| Proofs (formal/README.rst) | every job decided | 35 of 35 pass (3,207 process seconds), among them the T-EMS minima table (cost order and three different edges after every write, full size), the engine's sequencer, the shared ports of the reservation, the T-EMS output times, EMS and T-EMS rows mixed on the CNP's output port (by induction at weights 3 and 4 and a lead of 1 cycle) and the T-EMS sequencer behind the reservation with EMS rows between (weights 3 to 6, lead of 32), the pass scheduler with T-EMS rows at 270 cycles, and the CNP scheduler's ECN units each started twice within 87 cycles (`kl_cnp_sched_reach`). Every job's checks are counted after its read | `make formal` in `make ci` (the 2-core `.ci/run` below) |
-| Mutants, 47 deliberate one-line test bugs | every row killed or proved equivalent, at most two waived | 36 killed, 11 proved equivalent with eqy from reset, none waived; 12 rows drawn from the T-EMS engine files and the CNP reservation (8 killed by the kl_cnp T-EMS testbench, 4 equivalent); M37 left the table, because its line is gone since the pass scheduler's timing change | `make mutants` (proofs by `python3 dv/mutants/equiv.py MNN`) |
+| Line and branch coverage of `rtl/`, the tests that `make ci` runs on Verilator, merged | 90 % each | This RTL: 93.1 % of lines and 92.5 % of branches, no exclusions, all 59 files of `rtl/` in the report | `make coverage` in `make ci` (the 2-core `.ci/run` below) |
+| Top-level cover points of `doc/test_plan.rst` | every point hit | This RTL: 91 of 91 in the 43 top-level runs of `make ci` | `make coverage` in `make ci` (the 2-core `.ci/run` below) |
+| Proofs (formal/README.rst) | every job decided | This RTL: 35 of 35 pass (4,052 process seconds on a loaded machine), among them the T-EMS minima table (cost order and three different edges after every write, full size), the engine's sequencer, the shared ports of the reservation, the T-EMS output times, EMS and T-EMS rows mixed on the CNP's output port (by induction at weights 3 and 4 and a lead of 1 cycle) and the T-EMS sequencer behind the reservation with EMS rows between (weights 3 to 6, lead of 32), the pass scheduler with T-EMS rows at 270 cycles, and the CNP scheduler's ECN units each started twice within 87 cycles (`kl_cnp_sched_reach`). Every job's checks are counted after its read | `make formal` in `make ci` (the 2-core `.ci/run` below) |
+| Mutants, 47 deliberate one-line test bugs | every row killed or proved equivalent, at most two waived | This RTL: 36 killed, 11 proved equivalent with eqy from reset, none waived (M24 and M49 proved again after their files changed); 12 rows drawn from the T-EMS engine files and the CNP reservation (8 killed by the kl_cnp T-EMS testbench, 4 equivalent); M37 left the table, because its line is gone since the pass scheduler's timing change | `make mutants` (proofs by `python3 dv/mutants/equiv.py MNN`) |
 | Whole top, worst setup slack at the slow corner, ideal clock, on this RTL | 0 ps or more | This RTL: +11.1 ps in kl_ratematch's transmit side, no endpoint below zero (2,478,337 cells, 541,142 registers, 1,110 macros, 477,534.7 um², 17 GB peak). The least margins of the changed units are kl_layer +85.4 ps, the CNP +183.6, kl_enc +182.8 and kl_jobq +287.7 ps. A run just before the pricing lanes registered their sums and the layer memory's read selects moved missed by 75.5 ps (syn/README.rst) | `make synth` |
 | Whole top, worst setup slack at the slow corner, ideal clock, on the trellis-EMS release's RTL | 0 ps or more | +14.5 ps in kl_ratematch, no endpoint below zero (2,519,653 cells, 538,529 registers, 630 macros, 443,447.5 um²): against the weight-3 release 104.1 % more cells, 93.1 % more registers and 74.6 % more area, almost all of it in the 16 T-EMS engines. The changed units' least margins are the CNP +96.7 ps (a pricing lane of the extra column), kl_layer +156.4, kl_jobq +294.8 and kl_regs +370.5 ps. The first run on this RTL missed by 40.3 ps in the pass scheduler, which was fixed in the RTL | `make synth` |
 | T-EMS units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | kl_tems (one lane's engine) +555.1 ps (86,705 cells, 18,441 registers, 12,586 um², against +168.2 ps, 82,058 cells, 16,137 registers and 11,714 um² before the lanes registered their sums, and 97,357 cells, 17,488 registers and 13,436 um² before the shared pricing lanes); kl_tems_sched +1,081.9 ps (654 cells, 148 registers); of the units changed for T-EMS: kl_cnp_sched +441 ps (3,225 cells), kl_layer_sched +243.6 ps after its timing change, kl_layer_back +353.3, kl_layer_front +387.1, kl_layer_jobs +310.0, kl_regs +403.5, kl_jobq +283.9 ps | `make synth-tems`, `make synth-<unit>` |
@@ -217,7 +216,7 @@ costs by the plan.
 | Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units, and the T-EMS engine and its sequencer, with input and output budgets that add up to the period, port delays referred to each unit's own clock sinks at each corner, 5 % derates and the reset timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC, minimum and maximum delays on every port | This RTL: all 23 units laid out and read by `make pnr-report` in one build folder. Every net routed and no DRC violation in any unit (kl_ratematch's 3 are gone with the M5 blockage over macro pins). 22 meet every target; least margins +45.2 ps setup at WC (kl_layer_out), +1.8 ps hold at BC (kl_layer_back), +493.6 ps recovery and +15.5 ps removal (kl_ratematch at WC, kl_jobq at BC). kl_layer_mem misses setup at WC by 258.8 ps and hold at BC by 1.1 ps after its second layout, so `make pnr-report` exits 2 (Known issues) | `make pnr PNR_UNIT=<unit>`, `make pnr-report` |
 | Routed netlists against their RTL | equivalent | This RTL: all 23 equivalent | `make pnr-equiv PNR_UNIT=<unit>`, `make pnr-report` |
 | Synthesized top in the simulator: one decode each of n192_r12, w3_n192_r12, t_n384_r56_w3 and n192_r12 from symbol costs, and reset from X | decodes equal to the model, every control output known after reset | This RTL: all four decodes equal to the model on the netlist of the final RTL (completion records and output bytes, 2,462, 2,619, 7,827 and 5,296 cycles, under 5 GB each), replayed from a recording of the top-level test on the RTL by a plain testbench; reset from X passed on the same netlist (11 control outputs known for 48 cycles after reset) | `make gate-sim`, `make gate-reset` |
-| `.ci/run` on a clean clone with an empty HOME | about an hour on 2 cores, under about 100 CPU minutes | exit 0 in 70 min 55 s on two cores (`taskset -c 0,1`, `nproc` 2), 129.7 CPU minutes (user and system of every child), against 265.5 on 8 cores before the T-EMS trims. The CPU aim is missed (Known issues) | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME | about an hour on 2 cores, under about 100 CPU minutes | This RTL: exit 0 in 85 min 41 s on two cores (`taskset -c 0,1`, `nproc` 2), 163.9 CPU minutes (user and system of every child). Both aims are missed (Known issues) | `.ci/run` |
 
 ## Known issues
 
@@ -478,29 +477,17 @@ costs by the plan.
   (w3_c1 7,792 cycles per frame against 6,336 in the decoder testbench),
   because the waits between a VN's three layers are not hidden behind the
   other decoder slot. No target is set for them.
-- On the symbol-cost RTL, `.ci/run` on a clean clone with an empty HOME
-  under `taskset -c 0,1` exited 0 in 88 min 39 s and 165.9 CPU minutes
-  (162.8 user, 3.1 system), with the other six cores busy with other runs.
-  `make test` took 39 min 14 s for 511 tests (21 min 34 s for 406 before),
-  `make coverage` 13 min 53 s for its 29 tests (93.0 % of lines, 92.5 % of
-  branches, 91 of 91 cover points), `make formal` 35 of 35 in 3,234 process
-  seconds and `make mutants` 36 killed and 11 equivalent in 7.2 CPU minutes.
-  This is over the last landing's 71 minutes and 130 CPU minutes: the new
-  unit and top-level tests (the kl_decoder cost testbench, QamDecodeTest,
-  QamErrorTest and the kl_cnp `input_set_reuse` case the largest) add about
-  12 CPU minutes, and the rest of the growth in `make test` was not
-  explained and was not measured on an idle machine. No test was moved to
-  `make test-slow` for it yet. The figures below are those of the
-  trellis-EMS release.
-- `.ci/run` took 129.7 CPU minutes and 71 minutes of wall time on two
-  cores on the trellis-EMS release (Building and testing), against an aim of about 100 CPU minutes. The
-  miss was recorded with its best figure (126.0) after the second attempt,
-  and the deeper proofs of this change added about 13 CPU minutes to `make
-  formal`, partly offset by a shorter `make test`. No test, proof or mutant
-  row was dropped. What is left is mostly `make formal` (53 minutes), the
-  Verilator build of the top (about 19 minutes) and the decoder and top-level
-  runs of `make test`. The 2-core run had the other six cores busy with
-  other work.
+- `.ci/run` on a clean clone with an empty HOME under `taskset -c 0,1` took
+  85 min 41 s and 163.9 CPU minutes on this RTL (exit 0), with the other six
+  cores busy with layouts and simulations, against an aim of about an hour
+  and 100 CPU minutes. `make formal` takes the largest share (4,052 process
+  seconds on the loaded machine), then `make test` (514 tests in 29 min 43 s)
+  and `make coverage`. The three top-level tests and four unit cases added
+  for this release's faults add about 4 CPU minutes (the longest,
+  `test_slot_invalidate_at_combine_dispatch`, 77 s). No test, proof or
+  mutant row was dropped or moved to `make test-slow` for the aim. The miss
+  was recorded with its best figure, 126.0 CPU minutes, after two attempts on
+  the trellis-EMS release.
 - The layouts have thin hold margins at BC: kl_layer_back +1.8 ps,
   kl_layer_front +3.3 ps, kl_vnu_dec +3.4 ps (laid out with a hold margin of
   5 ps after its first layout missed by 0.2 ps) and kl_jobq +4.5 ps
