@@ -194,10 +194,10 @@ costs by the plan.
 | Top level, the same stream of w3_n192_r12 and of w3_c1 | none given | 2,959.8 and 7,896.4 cycles per frame (CNP input floors 2,880 and 6,336) | `make test-slow` (top-level `Weight3ThroughputTest`) |
 | Top level, T-EMS streams at 6 iterations, 200-cycle read latency | none given | t_n384_r56_w3 8,263.6, t_n384_rw22 8,390.2 and t_n192_r12 3,080.2 cycles per frame, n192_r12 and t_n384_r56_w3 alternating 7,167.8 per frame (about 14,300 per pair) | `make test-slow` (top-level `TemsThroughputTest`) |
 | Encoder, request to last codeword beat | none given | 84 cycles for w3_n192_r12, 147 for w3_c1 (66 entries), against 129 for the 48-entry n384_r56 | `make test` (kl_enc `encode_cycles`) |
-| Acceptance, 200 frames across the four test codes and four Eb/N0 points each | output bits, iteration counts and syndrome weights equal to the model's | all 200 equal (94 OK, 106 DECODE_FAIL) on the final RTL, in nine shards that ran side by side in 48 minutes; the mixed traffic run (301 jobs) and the long histogram traffic run (123 jobs) equal on the final RTL | `make test-slow` (top-level `AcceptanceTest`, `MixedTrafficLongTest`, `HistTrafficLongTest`) |
-| Acceptance of weight-3 codes, 100 frames over w3_n192_r12 and w3_c1 at several Eb/N0 points | output bits, iteration counts and syndrome weights equal to the model's | all 100 equal (39 OK, 61 DECODE_FAIL), in five shards, on the final RTL | `make test-slow` (top-level `Weight3AcceptanceTest`) |
-| Acceptance of symbol-cost decoding, 100 frames over n192_r12, n384_r13, a weight-3 and a T-EMS code on 64-QAM AWGN at several Es/N0 points | output bits, iteration counts and syndrome weights equal to the model's | Symbol costs: all 100 equal (69 OK, 31 DECODE_FAIL), in 7 shards that ran side by side | `make test-slow` (top-level `QamAcceptanceTest`) |
-| Acceptance of T-EMS codes, 100 frames over the T-EMS test codes at several Eb/N0 points | output bits, iteration counts and syndrome weights equal to the model's | all 100 equal (43 OK, 57 DECODE_FAIL), in 11 shards that ran side by side in 33 minutes, on the RTL before the last change of the simulation checks | `make test-slow` (top-level `TemsAcceptanceTest`) |
+| Acceptance, 200 frames across the four test codes and four Eb/N0 points each | output bits, iteration counts and syndrome weights equal to the model's | all 200 equal (94 OK, 106 DECODE_FAIL) on the final RTL, in nine shards that ran side by side in 48 minutes; the mixed traffic run (301 jobs) and the long histogram traffic run (123 jobs) equal on the final RTL. This RTL: every shard equal to the model again | `make test-slow` (top-level `AcceptanceTest`, `MixedTrafficLongTest`, `HistTrafficLongTest`) |
+| Acceptance of weight-3 codes, 100 frames over w3_n192_r12 and w3_c1 at several Eb/N0 points | output bits, iteration counts and syndrome weights equal to the model's | all 100 equal (39 OK, 61 DECODE_FAIL), in five shards, on the final RTL. This RTL: every shard equal to the model again | `make test-slow` (top-level `Weight3AcceptanceTest`) |
+| Acceptance of symbol-cost decoding, 100 frames over n192_r12, n384_r13, a weight-3 and a T-EMS code on 64-QAM AWGN at several Es/N0 points | output bits, iteration counts and syndrome weights equal to the model's | Symbol costs: all 100 equal (69 OK, 31 DECODE_FAIL), in 7 shards that ran side by side. This RTL: every shard equal to the model again | `make test-slow` (top-level `QamAcceptanceTest`) |
+| Acceptance of T-EMS codes, 100 frames over the T-EMS test codes at several Eb/N0 points | output bits, iteration counts and syndrome weights equal to the model's | all 100 equal (43 OK, 57 DECODE_FAIL), in 11 shards that ran side by side in 33 minutes, on the RTL before the last change of the simulation checks. This RTL: every shard equal to the model again | `make test-slow` (top-level `TemsAcceptanceTest`) |
 | Fixed-point model against the float FFT-domain sum-product, n192_r12, FER 1e-2, 2,000 frames a point, 30 iterations | within 0.25 dB | 0.148 dB (1.898 against 1.750 dB, offset 3), from a run before the weight-3 change, whose model gives release-1.0 codes the same decisions (model test of the recorded release-1.0 results) | `make accuracy` |
 | The same gap on w3_n192_r12, 2,000 frames a point, 30 iterations | none given | 0.614 dB at offset 3 (2.357 against 1.743 dB), 0.292 dB at offset 1, 0.378 dB at offset 2 | `make accuracy ACCURACY_ARGS="--frames 1 --ebn0 2.0 --offsets 3 --w3-frames 2000 --w3-ebn0 1.5:2.75:0.25 --w3-offsets 1,2,3"` (the release code cut to one frame, which the script cannot skip) |
 | T-EMS model against the float FFT-domain sum-product, FER 1e-2, 2,000 frames a point, 30 iterations, at the best offset of a 250-frame scan of offsets 1 to 4 | none given | t_n384_r56_w3 0.177 dB (3.604 against 3.427 dB, offset 1); the punctured and shortened t_n384_r56_ps 0.877 dB (3.778 against 2.901 dB, offset 1) | `make accuracy ACCURACY_ARGS="--parts tems --tems-codes t_n384_r56_w3,t_n384_r56_ps --tems-frames 2000 --tems-offsets 1 --tems-ebn0 t_n384_r56_w3=3.5,3.75 --tems-reference-ebn0 t_n384_r56_w3=3.25,3.5,3.75 --tems-ebn0 t_n384_r56_ps=3.75,4.0 --tems-reference-ebn0 t_n384_r56_ps=2.75,3.0,3.25"` |
@@ -296,31 +296,19 @@ costs by the plan.
   it, which took about 11 % off such a run, and the rest of the cost is in the
   minima table and the output set, which were not measured alone. Verilator's
   C++ of the top is 131 MB against 150 before the shared pricing lanes.
-- `make test-slow` was not run in full on the symbol-cost RTL. These of its
-  runs passed on it, on the final RTL: every symbol-cost test
-  (`QamDecodeSweepTest`, `QamLongJobTest`, `QamInterleaveTest`,
-  `QamEncodeTest`, the seven shards of `QamAcceptanceTest` and
-  `QamThroughputTest`) and `ThroughputTest`. Also on this RTL, but before its
-  last timing changes in kl_layer_mem and the DMA write port: the kl_decoder
-  cost testbench with macro models, `test_kl_cnp_tems` with the new
-  `input_set_reuse` case and the kl_ratematch cost testbench on Verilator.
-  The rest of `make test-slow` last ran on the trellis-EMS release's RTL, as
-  follows. These passed on that RTL: the 200-frame `AcceptanceTest` (nine shards), the weight-3
-  acceptance (five shards), `HistTrafficLongTest`, `MixedTrafficLongTest`,
-  `ThroughputTest` (2,383.8 cycles per frame), `Weight3ThroughputTest` on
-  w3_n192_r12 (2,959.8), `TemsThroughputTest` on t_n192_r12 (3,080.2), the
-  T-EMS encode, HARQ and reset tests, every top-level test that left `make
-  ci`, `test_kl_cnp_tems_long`, `test_kl_cnp_tems_lead33`, the kl_cnp
-  Verilator runs of both kinds, `test_kl_decoder_tems`,
-  `test_kl_decoder_tems_long`, and kl_decoder's three Verilator runs. These
-  ran only on the RTL before the last change of the simulation checks, which
-  leaves the logic as it was: the T-EMS acceptance, the other three T-EMS
-  throughput streams and w3_c1's, the decoder rate testbench,
-  `test_kl_decoder_macros`, `test_kl_decoder_w3`, the twelve other unit
-  Verilator runs and the slow model tests. `test_kl_decoder_w3_verilator` took 2,895 s
-  against its limit of 3,000 s on a loaded machine, so it now runs in four
-  parts side by side. From the times of its tests they come to about 640,
-  730, 860 and 780 s, but the four parts were not run as such.
+- `make test-slow` was not run in full on this RTL, whose pricing lanes and
+  layer memory changed in their registers but not in their outputs. These of
+  its runs passed on the final RTL: every shard of the four acceptance runs
+  (`AcceptanceTest` 200 frames in nine shards, `TemsAcceptanceTest`,
+  `QamAcceptanceTest` and `Weight3AcceptanceTest` 100 frames each, in 11, 7
+  and 5 shards), all equal to the model, and `test_kl_cnp_tems_long` and
+  `test_kl_cnp_tems_lead33`. The throughput runs, the decoder rate
+  testbench, the longer top-level tests, the T-EMS encode, HARQ and reset
+  tests, the symbol-cost sweep, long-job, interleave and encode tests, the
+  decoder testbench's weight-3 and macro runs and the unit runs forced onto
+  Verilator last passed on the symbol-cost RTL before these changes or on the
+  trellis-EMS release's RTL. `test_kl_decoder_w3_verilator` runs in four parts
+  side by side, which have not been run as such.
 - Output times of EMS and T-EMS rows mixed in the CNP are proved by
   induction at weights 3 and 4 of either kind and a lead of 1 cycle only
   (`kl_cnp_mix_out`). The proof names each EMS row by its row store, which at
