@@ -169,15 +169,14 @@ The tools that run each step and their versions are listed in
 ## Measured results
 
 Each figure was measured by the make target named beside it. Rows whose
-result starts with "Symbol costs:" or "This RTL:" were measured on the RTL of
-this release, the one with symbol-cost decoding. The other rows were measured
-on the trellis-EMS release's RTL (some of its decoder core and top-level rows
-before its last change of the simulation checks, which left the logic as it
-was) and were not measured again on this one, which changed the decoder's
-intrinsic contexts, the rate matcher, the job queue, the registers and the
-DMA's request length but no logic of the datapath, the check nodes or the
-schedule. The targets are the requirements' figures, carried over to symbol
-costs by the plan.
+result starts with "This RTL:" were measured on the final RTL of this
+release. Rows that start with "Symbol costs:" were measured on its RTL before
+the last changes (the job queue's slot invalidate and code use, the soft
+buffer's address clamp, the pricing lanes' registered sums and the layer
+memory's read selects), which leave every output of the decoder and every
+cycle count as they were. The other rows were measured on the trellis-EMS
+release's RTL and were not measured again. The targets are the requirements'
+figures, carried over to symbol costs by the plan.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -189,7 +188,7 @@ costs by the plan.
 | T-EMS row period and output time | one row every 16 dc cycles for dc = 12 to 24 | one every 16 dc cycles for every dc from 5 to 24, every 68 cycles for dc = 3 and 4, first output 16 dc + 91 cycles after the row's first input | `make test` (kl_cnp `test_kl_cnp_tems`, `back_to_back`) |
 | CNP input rate for rows of weight 12 | one row every 192 cycles | one every 192 cycles | `make test` (kl_cnp `test_kl_cnp_weight12_every_192`) |
 | Top level, n192_r12 at 6 iterations, back-to-back stream, 200-cycle memory read latency, load and unload overlapped | 3,600 cycles per frame | 2,383.8 cycles per frame (about 109 Mb/s at 450 MHz), measured from the completion at a quarter of the stream to the one at three quarters. The release-1.0 figure of 2,266 came from a window with an odd number of gaps, which the two decoder slots' paired completions made low | `make test-slow` (top-level `ThroughputTest`) |
-| Top level, n192_r12 at 6 iterations, back-to-back stream, 200-cycle memory read latency, load and unload overlapped, measured again | 3,600 cycles per frame | This RTL: 2,383.8 cycles per frame, the same as before | `make test-slow` (top-level `ThroughputTest`) |
+| Top level, n192_r12 at 6 iterations, back-to-back stream, 200-cycle memory read latency, load and unload overlapped, measured again | 3,600 cycles per frame | Symbol costs: 2,383.8 cycles per frame, the same as before | `make test-slow` (top-level `ThroughputTest`) |
 | Top level, the same stream decoded from symbol costs (E = 192 symbols, 768 bus beats a frame) | 3,600 cycles per frame | Symbol costs: 2,383.8 cycles per frame, so the load of about 1,300 cycles is hidden behind decoding | `make test-slow` (top-level `QamThroughputTest`) |
 | Top level, the same stream of w3_n192_r12 and of w3_c1 | none given | 2,959.8 and 7,896.4 cycles per frame (CNP input floors 2,880 and 6,336) | `make test-slow` (top-level `Weight3ThroughputTest`) |
 | Top level, T-EMS streams at 6 iterations, 200-cycle read latency | none given | t_n384_r56_w3 8,263.6, t_n384_rw22 8,390.2 and t_n192_r12 3,080.2 cycles per frame, n192_r12 and t_n384_r56_w3 alternating 7,167.8 per frame (about 14,300 per pair) | `make test-slow` (top-level `TemsThroughputTest`) |
@@ -212,7 +211,7 @@ costs by the plan.
 | Whole top, worst setup slack at the slow corner, ideal clock, on this RTL | 0 ps or more | This RTL: +11.1 ps in kl_ratematch's transmit side, no endpoint below zero (2,478,337 cells, 541,142 registers, 1,110 macros, 477,534.7 um², 17 GB peak). The least margins of the changed units are kl_layer +85.4 ps, the CNP +183.6, kl_enc +182.8 and kl_jobq +287.7 ps. A run just before the pricing lanes registered their sums and the layer memory's read selects moved missed by 75.5 ps (syn/README.rst) | `make synth` |
 | Whole top, worst setup slack at the slow corner, ideal clock, on the trellis-EMS release's RTL | 0 ps or more | +14.5 ps in kl_ratematch, no endpoint below zero (2,519,653 cells, 538,529 registers, 630 macros, 443,447.5 um²): against the weight-3 release 104.1 % more cells, 93.1 % more registers and 74.6 % more area, almost all of it in the 16 T-EMS engines. The changed units' least margins are the CNP +96.7 ps (a pricing lane of the extra column), kl_layer +156.4, kl_jobq +294.8 and kl_regs +370.5 ps. The first run on this RTL missed by 40.3 ps in the pass scheduler, which was fixed in the RTL | `make synth` |
 | T-EMS units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | kl_tems (one lane's engine) +555.1 ps (86,705 cells, 18,441 registers, 12,586 um², against +168.2 ps, 82,058 cells, 16,137 registers and 11,714 um² before the lanes registered their sums, and 97,357 cells, 17,488 registers and 13,436 um² before the shared pricing lanes); kl_tems_sched +1,081.9 ps (654 cells, 148 registers); of the units changed for T-EMS: kl_cnp_sched +441 ps (3,225 cells), kl_layer_sched +243.6 ps after its timing change, kl_layer_back +353.3, kl_layer_front +387.1, kl_layer_jobs +310.0, kl_regs +403.5, kl_jobq +283.9 ps | `make synth-tems`, `make synth-<unit>` |
-| Units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | This RTL, the units changed for symbol costs: kl_layer_mem +211.0 ps (its contexts +445.8 ps, 912 macros), kl_layer_front +311.2, kl_layer_back +393.0, kl_ratematch +237.7 (its new cost path +661.9), kl_dma +201.5, kl_jobq +263.9 and kl_regs +331.2 ps. On the weight-3 release, every unit met. Of the units changed for weight-3 codes: kl_layer_sched +210, kl_layer_back +330, kl_layer_front +419, kl_regs +514, kl_vnu_msg +939.1, kl_vnu_dec +1,029.0 and kl_enc +226.6 ps; the unchanged units as in release 1.0 (kl_dma +36.0 ps the least) | `make synth-<unit>` (run by `make pnr`) |
+| Units alone, worst setup slack at the slow corner, ideal clock | 0 ps or more | Symbol costs, the units changed for symbol costs: kl_layer_mem +211.0 ps (its contexts +445.8 ps, 912 macros), kl_layer_front +311.2, kl_layer_back +393.0, kl_ratematch +237.7 (its new cost path +661.9), kl_dma +201.5, kl_jobq +263.9 and kl_regs +331.2 ps. On the weight-3 release, every unit met. Of the units changed for weight-3 codes: kl_layer_sched +210, kl_layer_back +330, kl_layer_front +419, kl_regs +514, kl_vnu_msg +939.1, kl_vnu_dec +1,029.0 and kl_enc +226.6 ps; the unchanged units as in release 1.0 (kl_dma +36.0 ps the least) | `make synth-<unit>` (run by `make pnr`) |
 | Units laid out (syn/README.rst): every unit of the top, kl_cnp, kl_vnu and kl_layer as their sub-units, and the T-EMS engine and its sequencer, with input and output budgets that add up to the period, port delays referred to each unit's own clock sinks at each corner, 5 % derates and the reset timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC, minimum and maximum delays on every port | This RTL: all 23 units laid out and read by `make pnr-report` in one build folder. Every net routed and no DRC violation in any unit (kl_ratematch's 3 are gone with the M5 blockage over macro pins). 22 meet every target; least margins +45.2 ps setup at WC (kl_layer_out), +1.8 ps hold at BC (kl_layer_back), +493.6 ps recovery and +15.5 ps removal (kl_ratematch at WC, kl_jobq at BC). kl_layer_mem misses setup at WC by 258.8 ps and hold at BC by 1.1 ps after its second layout, so `make pnr-report` exits 2 (Known issues) | `make pnr PNR_UNIT=<unit>`, `make pnr-report` |
 | Routed netlists against their RTL | equivalent | This RTL: all 23 equivalent | `make pnr-equiv PNR_UNIT=<unit>`, `make pnr-report` |
 | Synthesized top in the simulator: one decode each of n192_r12, w3_n192_r12, t_n384_r56_w3 and n192_r12 from symbol costs, and reset from X | decodes equal to the model, every control output known after reset | This RTL: all four decodes equal to the model on the netlist of the final RTL (completion records and output bytes, 2,462, 2,619, 7,827 and 5,296 cycles, under 5 GB each), replayed from a recording of the top-level test on the RTL by a plain testbench; reset from X passed on the same netlist (11 control outputs known for 48 cycles after reset) | `make gate-sim`, `make gate-reset` |
