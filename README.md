@@ -173,8 +173,10 @@ result starts with "This RTL:" were measured on the final RTL of this
 release. Rows that start with "Symbol costs:" were measured on its RTL before
 the last changes (the job queue's slot invalidate and code use, the soft
 buffer's address clamp, the pricing lanes' registered sums and the layer
-memory's read selects), which leave every output of the decoder and every
-cycle count as they were. The other rows were measured on the trellis-EMS
+memory's read selects). These were made to keep every output and cycle of
+the decoder as it was, and the acceptance runs and the gate-level decodes
+(same cycle counts as before) agree, but the throughput runs were not
+repeated. The other rows were measured on the trellis-EMS
 release's RTL and were not measured again. The targets are the requirements'
 figures, carried over to symbol costs by the plan.
 
